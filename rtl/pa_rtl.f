@@ -1,0 +1,19 @@
+// Synthesizable sources of pa_top, paths from the repository root
+rtl/pkg/pa_pkg.sv
+rtl/if/pa_apb_if.sv
+rtl/if/pa_sched_if.sv
+rtl/if/pa_fecfg_if.sv
+rtl/if/pa_sample_if.sv
+rtl/if/pa_window_if.sv
+rtl/if/pa_codewr_if.sv
+rtl/if/pa_preload_if.sv
+rtl/if/pa_pass_if.sv
+rtl/if/pa_dump_if.sv
+rtl/if/pa_bin_if.sv
+rtl/if/pa_cell_if.sv
+rtl/if/pa_result_if.sv
+rtl/if/pa_job_if.sv
+rtl/ram/pa_ram_sp.sv
+rtl/ram/pa_ram_1r1w.sv
+rtl/top/pa_top.sv
+rtl/ctrl/pa_ctrl.sv
