@@ -1,0 +1,202 @@
+# ============================================================================
+# Makefile : lint, tests, synthesis and layout of Pasilla-ACQ
+# ============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+include tools/flow.mk
+
+# ---- Design ----
+TOP         := pa_top
+CLOCK_PORT  := clk
+RESET_PORT  := rst_n
+RTL_LIST    := rtl/pa_rtl.f
+MACRO_LIST  := rtl/pa_macros_sim.f
+SDC_FILE    := syn/pa_top.sdc
+PNR_CONFIG  := syn/config.mk
+BUILD_DIR   := build
+THREADS     ?= $(shell nproc)
+
+MACROS      := fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46
+
+# File lists hold one path a line, with # or // comments.
+list_files   = $(filter-out -% +%,$(shell sed -e 's,//.*,,' -e 's,#.*,,' $(1)))
+MACRO_SOURCES = $(call list_files,$(MACRO_LIST))
+
+# ---- Builds ----
+BUILDS                 := default minimal
+BUILD_PARAMETERS       := PORT1_EN BOC_DIRECT_EN BLANKING_EN
+PARAMETERS_default     := $(addsuffix =1,$(BUILD_PARAMETERS))
+PARAMETERS_minimal     := $(addsuffix =0,$(BUILD_PARAMETERS))
+
+# ---- ASAP7 libraries ----
+# The slow corner of the platform's regular-Vt cells, as the layout flow uses
+# them, and the Liberty views of the macros (in ns, so they are read last).
+ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR  := $(ASAP7_DIR)/lib/NLDM
+CELL_LIBS_WC   := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS     := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+TIE_CELLS      := TIEHIx1_ASAP7_75t_R H TIELOx1_ASAP7_75t_R L
+
+# ---- Lint programs ----
+VERILATOR     ?= verilator
+SLANG         ?= slang
+LINT_WAIVERS  := rtl/lint_waivers.vlt
+SLANG_WAIVERS := rtl/lint_waivers_slang.f
+SLANG_WARNINGS := -Wextra -Wunused -Wconversion -Werror
+
+# ---- Helpers ----
+# Each step stops if a program or an input that it needs is missing.
+require_tools = for tool in $(1); do \
+                  command -v $$tool > /dev/null || { echo "error: $$tool not found" >&2; exit 1; }; \
+                done
+require_files = for file in $(1); do \
+                  test -f $$file || { echo "error: $$file is missing" >&2; exit 1; }; \
+                done
+
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr equivalence coverage formal mutants print-tools clean FORCE
+
+all: lint test elab
+
+# ---- Lint ----
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@$(call require_tools,$(VERILATOR))
+	@$(call require_files,$(RTL_LIST) $(MACRO_LIST))
+	@$(foreach build,$(BUILDS), \
+	  echo "lint: verilator, $(build) build"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	    $(wildcard $(LINT_WAIVERS)) \
+	    $(addprefix -G,$(PARAMETERS_$(build))) \
+	    -f $(RTL_LIST) -f $(MACRO_LIST);)
+
+lint-slang:
+	@$(call require_tools,$(SLANG))
+	@$(call require_files,$(RTL_LIST) $(MACRO_LIST))
+	@$(foreach build,$(BUILDS), \
+	  echo "lint: slang, $(build) build"; \
+	  $(SLANG) --top $(TOP) $(SLANG_WARNINGS) \
+	    $(addprefix -f ,$(wildcard $(SLANG_WAIVERS))) \
+	    $(foreach parameter,$(PARAMETERS_$(build)),-G $(parameter)) \
+	    -f $(RTL_LIST) -f $(MACRO_LIST);)
+
+# ---- Elaboration ----
+elab:
+	@$(call require_tools,$(ELAB_TOOLS))
+	@$(call require_files,$(RTL_LIST) $(MACRO_LIST) $(MACRO_SOURCES))
+	@$(foreach build,$(BUILDS), \
+	  echo "elab: $(build) build"; \
+	  $(call elab_command,$(TOP),$(RTL_LIST),$(MACRO_SOURCES),$(MACROS),$(PARAMETERS_$(build)));)
+
+# ---- Tests ----
+# A test is TESTBENCH:TEST:SEED:BUILD. The testbench "top" is dv/tb/tb.f with
+# module tb_top; any other name is dv/unit/NAME/tb.f with module tb_NAME.
+# Test lists add entries with TESTS += ... in the fragments below.
+TESTS ?=
+-include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk))
+
+TEST_DIR     := $(BUILD_DIR)/test
+TEST_TIMEOUT ?= 3600
+PASS_LINE    ?= TEST PASSED
+
+# Parameters that a testbench takes from the build, and the module whose
+# state starts random.
+TB_PARAMETERS_top ?= $(BUILD_PARAMETERS)
+TB_DUT_top        ?= $(TOP)
+
+test_field = $(word $(2),$(subst :, ,$(1)))
+test_name  = $(subst :,.,$(1))
+tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f,dv/unit/$(1)/tb.f)
+tb_params  = $(filter $(addsuffix =%,$(TB_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
+
+# A run passes when the simulator exits with 0 and the testbench printed its
+# pass line. A failed run does not stop make, so every listed run is reported.
+define test_rule
+$(TEST_DIR)/$(call test_name,$(1))/status: FORCE
+	@mkdir -p $$(@D)
+	@$$(call require_files,$(call tb_list,$(call test_field,$(1),1)))
+	@if timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,$(call test_field,$(1),1)),tb_$(call test_field,$(1),1),$(call test_field,$(1),2),$(call test_field,$(1),3),$(call tb_params,$(call test_field,$(1),1),$(call test_field,$(1),4)),$(TB_DUT_$(call test_field,$(1),1))) \
+	    > $$(@D)/sim.log 2>&1 && grep -q '$(PASS_LINE)' $$(@D)/sim.log; then \
+	  echo pass > $$@; else echo fail > $$@; fi
+	@echo "$$$$(cat $$@)  $(1)"
+endef
+
+$(foreach entry,$(TESTS),$(eval $(call test_rule,$(entry))))
+
+TEST_STATUS := $(foreach entry,$(TESTS),$(TEST_DIR)/$(call test_name,$(entry))/status)
+
+test: $(TEST_STATUS)
+	@$(call require_tools,$(SIM_TOOLS))
+	@test -n "$(strip $(TESTS))" || { echo "error: no tests are listed" >&2; exit 1; }
+	@passed=0; failed=0; \
+	for status in $(TEST_STATUS); do \
+	  if [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "failed: $$(dirname $$status)/sim.log"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# ---- Synthesis ----
+SYNTH_DIR := $(BUILD_DIR)/synth
+
+synth: $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/area_split.rpt)
+	@$(foreach build,$(BUILDS), \
+	  echo "synth: $(build) build"; \
+	  cat $(SYNTH_DIR)/$(build)/area_split.rpt $(SYNTH_DIR)/$(build)/wns.rpt;)
+
+$(SYNTH_DIR)/%/area_split.rpt: FORCE
+	@$(call require_tools,$(SYNTH_TOOLS))
+	@$(call require_files,$(RTL_LIST) $(SDC_FILE) $(CELL_LIBS_WC) $(MACRO_LIBS))
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(call synth_command,$(TOP),$(RTL_LIST),$(PARAMETERS_$*),$(@D)) 2>&1 | tee $(@D)/synth.log
+	@$(call require_files,$@ $(call synth_netlist,$(@D)))
+
+# ---- Layout ----
+PNR_DIR := $(BUILD_DIR)/pnr
+
+pnr: $(foreach build,$(BUILDS),$(PNR_DIR)/$(build)/flow.done)
+	$(MAKE) equivalence
+
+$(PNR_DIR)/%/flow.done: $(SYNTH_DIR)/%/area_split.rpt
+	@$(call require_tools,$(PNR_TOOLS))
+	@$(call require_files,$(PNR_CONFIG))
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	$(call pnr_command,$(PNR_DIR)/$*,$(call synth_netlist,$(SYNTH_DIR)/$*)) 2>&1 | tee $(PNR_DIR)/$*/flow.log
+	@touch $@
+
+# ---- Equivalence of the routed netlists ----
+equivalence: $(foreach build,$(BUILDS),$(PNR_DIR)/$(build)/equivalence/passed)
+
+$(PNR_DIR)/%/equivalence/passed: FORCE
+	@$(call require_tools,$(PNR_TOOLS))
+	@$(call require_files,$(call pnr_netlist,$(PNR_DIR)/$*) $(SYNTH_DIR)/$*/stages/mapped.v)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(call reference_command,$(TOP),$(RTL_LIST),$(PARAMETERS_$*),$(PNR_DIR)/$*/reference.v)
+	$(call equivalence_command,$(@D),$(PNR_DIR)/$*/reference.v,$(call pnr_netlist,$(PNR_DIR)/$*),$(SYNTH_DIR)/$*/stages)
+	@touch $@
+
+# ---- Coverage, formal proofs and mutants ----
+# Each runs a script of the project, which must exist.
+export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST
+
+coverage formal mutants:
+	@$(call require_files,scripts/$@.sh)
+	bash scripts/$@.sh
+
+# ---- Housekeeping ----
+# Programs that lint, test and elab need, for the CI set-up.
+print-tools:
+	@echo $(sort $(VERILATOR) $(SLANG) $(SIM_TOOLS) $(ELAB_TOOLS))
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

@@ -1,0 +1,40 @@
+# ============================================================================
+# config.mk : layout of pa_top on ASAP7
+# ============================================================================
+
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# ---- Design ----
+export PLATFORM         = asap7
+export DESIGN_NAME      = pa_top
+export DESIGN_NICKNAME  = pa_top
+
+# The sources are read only where the flow synthesizes the design itself;
+# the project's make passes its own netlist instead.
+export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(REPO_DIR)/rtl/pa_rtl.f))
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE           = $(SYN_DIR)/pa_top.sdc
+
+# ---- Corners ----
+# Timing closes at the slow corner and hold is checked at the fast one too.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ---- Macros ----
+MACRO_NAMES = fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram macros have no layout, so their GDS cells stay empty.
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ---- Floorplan and placement ----
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
