@@ -92,7 +92,8 @@ first strobe after reset has index 0.
 Blanking is enabled per port by BLANK_CFG.ENABLE. A sample triggers when
 ``|I| + |Q| >= THRESHOLD`` (``|-8|`` is 8). A triggering sample and the HOLD
 samples that follow it are blanked, and a trigger during the hold restarts it.
-A blanked sample enters the wipe-off as I = Q = 0. BLANK_COUNT counts blanked
+A blanked sample enters the wipe-off as I = Q = 0. Clearing ENABLE also ends
+a hold in progress. BLANK_COUNT counts blanked
 samples from reset and wraps at 2^32. Settings written while samples flow take
 effect within four strobes. In the minimal build blanking is absent, and
 BLANK_CFG and BLANK_COUNT read as zero.
@@ -444,8 +445,9 @@ starts once all of the following hold.
   1,100 cycles and may overlap the previous job.
 
 At the start the job gets its sequence number, one more (modulo 8) than the
-job before. The first job after reset gets 0. The start applies from the next
-strobe of the job's port, which becomes the job's input sample ``j = 0``: the
+job before. The first job after reset gets 0. The start applies from the strobe of
+the job's port in the cycle of the start, or else from the first strobe after
+it. That strobe becomes the job's input sample ``j = 0``: the
 carrier and resampler phases are loaded, the pre-sum restarts and the FIR
 history is cleared. The job's first selection is its first resampled sample,
 and pass 0 starts there.

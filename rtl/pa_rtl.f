@@ -15,5 +15,12 @@ rtl/if/pa_result_if.sv
 rtl/if/pa_job_if.sv
 rtl/ram/pa_ram_sp.sv
 rtl/ram/pa_ram_1r1w.sv
+rtl/frontend/pa_blanker.sv
+rtl/frontend/pa_carrier_nco.sv
+rtl/frontend/pa_resampler.sv
+rtl/frontend/pa_wipeoff.sv
+rtl/frontend/pa_presum.sv
+rtl/frontend/pa_fir.sv
+rtl/frontend/pa_frontend.sv
 rtl/top/pa_top.sv
 rtl/ctrl/pa_ctrl.sv
