@@ -304,13 +304,15 @@ Address         Name             Type Description
 4.1 Bus behaviour
 -----------------
 
-Writes complete with no wait state and reads with one (pready is low in the
-first access cycle). pslverr is valid with pready and marks a refused access.
+Every register resets to zero except ID. Writes complete with no wait state
+and reads with one (pready is low in the first access cycle). Address bits 1:0
+are ignored, and a write to a read-only register is ignored without an error. pslverr is valid with pready and marks a refused access.
 A refused write changes nothing, and a refused read returns zero. Read-write
 registers honour pstrb byte by byte. A command in CMD or ABORT acts only when
 byte 0 is strobed. A code buffer write must strobe all four bytes. Reading a
-write-only register returns zero. An address outside the map is refused with
-error code ADDRESS. Every refusal writes its code into ERROR and sets
+write-only register returns zero. An address outside the map, including the gaps
+inside a port's block, is refused with error code ADDRESS. A partial write to a
+code buffer that is in use is refused with CODE_BUSY. Every refusal writes its code into ERROR and sets
 IRQ_STATUS.ERROR.
 
 4.2 Global registers
@@ -346,8 +348,9 @@ ERROR        3:0     Error code of the last refused access (section 8)
 ============ ======= ===================================================================
 
 The interrupt is ``irq = |(IRQ_STATUS & IRQ_ENABLE)``. When CMD carries several
-commands they act in the order POP, FLUSH, SUBMIT, and a refused one does not
-stop the others.
+commands they act in the order POP, FLUSH, SUBMIT. A refused one does not stop
+the others, the write returns pslverr, and ERROR keeps the last refusal in that
+order.
 
 4.3 Port registers
 ------------------
@@ -387,47 +390,47 @@ The host writes a job into the staging registers and pushes it with
 CMD.SUBMIT. The staging registers keep their values after a submit. Their
 fields are given in the following table.
 
-================ ======= ============== ============ =====================================
-Register         Bits    Field          Range        Meaning
-================ ======= ============== ============ =====================================
-JOB_MODE 0x40    7:0     TAG            any          Host tag, returned in reports
-JOB_MODE         8       PORT           0, 1         ADC port
-JOB_MODE         10:9    MODE           0 to 3       0 BPSK(10), 1 BPSK(1), 2 direct BOC(1,1), 3 side-band BOC(1,1)
-JOB_MODE         11      CODE_BUF       0, 1         Code buffer
-JOB_MODE         13:12   PERIODS        0 to 3       Primary periods per interval minus one, 0 in BPSK(10)
-JOB_MODE         18:14   NPART          8 to 16      Partials per interval, P
-JOB_MODE         24:19   K              0 to 63      Intervals per pass minus one
-JOB_MODE         25      TAP_BANK       0, 1         FIR tap bank of the port
-JOB_MODE         27:26   PRESUM         0 to 3       Pre-sum of 2^PRESUM samples
-JOB_SHIFT 0x44   4:0     OUT_SHIFT      0 to 23      FIR output shift
-JOB_SHIFT        11:8    DUMP_SHIFT     0 to 15      Partial dump shift
-JOB_SHIFT        15:12   MAG_SHIFT      0 to 15      Magnitude shift
-JOB_SHIFT        19:16   EXCL           0 to 15      Exclusion half-width X
-JOB_CODE 0x48    13:0    CODE_LEN       16 to 10230  Primary code length L
-JOB_CODE         29:16   START_CHIP     below L      Code offset of step 0, chips
-JOB_STEPS 0x4C   2:0     START_SAMPLE   below spc    Code offset of step 0, samples
-JOB_STEPS        15:8    CODE_STEPS     0 to 255     Code steps minus one
-JOB_STEPS        23:16   DOPP_STEPS     0 to 255     Doppler steps minus one
-JOB_SEC_CODE 0x50 31:0   SEC_CODE       any          Secondary code, chip s in bit s
-JOB_SEC 0x54     4:0     SEC_LEN        0 to 31      Secondary length minus one
-JOB_SEC          12:8    SEC_START      0 to SEC_LEN Secondary chip of replica period 0
-JOB_CARR_START   31:0    CARR_START     any          Carrier word of Doppler step 0
-JOB_CARR_STEP    31:0    CARR_STEP      any          Carrier word step
-JOB_RATE 0x60    31:0    RATE           1 to 0x4100_0000 Code-rate word
-JOB_CDOPP_START  31:0    CDOPP_START    ±2^20        Code Doppler word of step 0, signed
-JOB_CDOPP_STEP   31:0    CDOPP_STEP     ±2^12        Code Doppler step, signed
-JOB_LOBE 0x6C    31:0    LOBE           any          Side-band lobe offset
-================ ======= ============== ============ =====================================
+======= =============== ===== ============ ================ ==============================================================
+Address Register        Bits  Field        Range            Meaning
+======= =============== ===== ============ ================ ==============================================================
+0x40    JOB_MODE        7:0   TAG          any              Host tag, returned in reports
+0x40    JOB_MODE        8     PORT         0, 1             ADC port
+0x40    JOB_MODE        10:9  MODE         0 to 3           0 BPSK(10), 1 BPSK(1), 2 direct BOC(1,1), 3 side-band BOC(1,1)
+0x40    JOB_MODE        11    CODE_BUF     0, 1             Code buffer
+0x40    JOB_MODE        13:12 PERIODS      0 to 3           Primary periods per interval minus one, 0 in BPSK(10)
+0x40    JOB_MODE        18:14 NPART        8 to 16          Partials per interval, P
+0x40    JOB_MODE        24:19 K            0 to 63          Intervals per pass minus one
+0x40    JOB_MODE        25    TAP_BANK     0, 1             FIR tap bank of the port
+0x40    JOB_MODE        27:26 PRESUM       0 to 3           Pre-sum of 2^PRESUM samples
+0x44    JOB_SHIFT       4:0   OUT_SHIFT    0 to 23          FIR output shift
+0x44    JOB_SHIFT       11:8  DUMP_SHIFT   0 to 15          Partial dump shift
+0x44    JOB_SHIFT       15:12 MAG_SHIFT    0 to 15          Magnitude shift
+0x44    JOB_SHIFT       19:16 EXCL         0 to 15          Exclusion half-width X
+0x48    JOB_CODE        13:0  CODE_LEN     16 to 10230      Primary code length L
+0x48    JOB_CODE        29:16 START_CHIP   below L          Code offset of step 0, chips
+0x4C    JOB_STEPS       2:0   START_SAMPLE below spc        Code offset of step 0, samples
+0x4C    JOB_STEPS       15:8  CODE_STEPS   0 to 255         Code steps minus one
+0x4C    JOB_STEPS       23:16 DOPP_STEPS   0 to 255         Doppler steps minus one
+0x50    JOB_SEC_CODE    31:0  SEC_CODE     any              Secondary code, chip s in bit s
+0x54    JOB_SEC         4:0   SEC_LEN      0 to 31          Secondary length minus one
+0x54    JOB_SEC         12:8  SEC_START    0 to SEC_LEN     Secondary chip of replica period 0
+0x58    JOB_CARR_START  31:0  CARR_START   any              Carrier word of Doppler step 0
+0x5C    JOB_CARR_STEP   31:0  CARR_STEP    any              Carrier word step
+0x60    JOB_RATE        31:0  RATE         1 to 0x4100_0000 Code-rate word
+0x64    JOB_CDOPP_START 31:0  CDOPP_START  ±2^20            Code Doppler word of step 0, signed, ends included
+0x68    JOB_CDOPP_STEP  31:0  CDOPP_STEP   ±2^12            Code Doppler step, signed, ends included
+0x6C    JOB_LOBE        31:0  LOBE         any              Side-band lobe offset
+======= =============== ===== ============ ================ ==============================================================
 
-JOB_CARR_START, JOB_CARR_STEP, JOB_CDOPP_START, JOB_CDOPP_STEP and JOB_LOBE are
-at 0x58, 0x5C, 0x64, 0x68 and 0x6C. A submit is refused with QUEUE_FULL when
-four jobs are queued, else with ABSENT when the job names port 1 or direct BOC
-and the build lacks it, else with RANGE when a field is outside its range.
+A submit is refused with QUEUE_FULL when four jobs are queued, else with
+ABSENT when the job names port 1 or direct BOC and the build lacks it, else
+with RANGE when a field is outside its range.
 
 RATE is ``spc f_chip 2^PRESUM 2^32 / 81.84e6`` for the chip rate ``f_chip``,
 so a BPSK(10) code with no pre-sum takes 0x4000_0000 (20.46 Msps). A code
-Doppler of ``f_c`` chips per second adds ``spc f_c 2^PRESUM 2^32 / 81.84e6``. The rate limit keeps the resampled rate at or below one sample
-every 19.6 cycles, which the filter sustains.
+Doppler of ``f_c`` chips per second adds ``spc f_c 2^PRESUM 2^32 / 81.84e6``.
+The rate limit keeps the resampled rate at or below one sample every 19.6
+cycles, which the filter sustains.
 
 6 Jobs
 ======
@@ -563,7 +566,8 @@ Where two requests meet on one resource, the outcome is as follows.
 * An abort in the cycle of the job's last selection is refused, and the job
   ends normally.
 * An abort of a waiting job is accepted, and its end token waits for an entry.
-* A pop in the cycle in which a report enters the FIFO pops the old head.
+* A pop in the cycle in which a report enters the FIFO pops the old head, and
+  is refused if the FIFO was empty.
 * A write of IRQ_STATUS in the cycle in which the same bit is set leaves it
   set.
 
