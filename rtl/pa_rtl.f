@@ -22,5 +22,9 @@ rtl/frontend/pa_wipeoff.sv
 rtl/frontend/pa_presum.sv
 rtl/frontend/pa_fir.sv
 rtl/frontend/pa_frontend.sv
+rtl/mf/pa_mf_fifo.sv
+rtl/mf/pa_mf_lane.sv
+rtl/mf/pa_mf_datapath.sv
+rtl/mf/pa_mf.sv
 rtl/top/pa_top.sv
 rtl/ctrl/pa_ctrl.sv

@@ -1,0 +1,335 @@
+// ============================================================================
+// pa_mf_sva.sv : checker of the folded matched filter
+// ============================================================================
+
+module pa_mf_sva
+  import pa_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    // Sample ports and FIFO
+    input logic                  sample0_valid,
+    input logic                  sample1_valid,
+    input logic                  fifo_push,
+    input logic                  fifo_push_used,
+    input logic                  fifo_pop,
+    input logic                  head_first_pass,
+    // Pass records
+    input logic                  record_push,
+    input logic                  record_pop,
+    // Sweeps
+    input logic                  sweep_busy,
+    input logic     [FOLD_W-1:0] sweep_fold,
+    input logic                  sweep_sample,
+    input logic                  sweep_dump,
+    input logic                  sweep_clear,
+    input logic                  sweep_last_part,
+    input logic                  start_sample,
+    input logic                  start_dump,
+    input logic                  start_clear,
+    input logic                  start_abort,
+    // Replica window
+    input logic                  window_read,
+    input logic                  window_advance,
+    input logic                  window_swap,
+    // Accumulator RAM
+    input logic                  ram_read,
+    input logic     [  FOLD_W:0] ram_read_addr,
+    input logic                  ram_write,
+    input logic     [  FOLD_W:0] ram_write_addr,
+    // Dump interface and job end
+    input logic                  row_valid,
+    input logic     [PART_W-1:0] row_part,
+    input logic     [FOLD_W-1:0] row_fold,
+    input logic                  desc_valid,
+    input pa_desc_t              desc,
+    input logic                  job_end
+);
+
+  localparam int ROWS = 2 * NUM_FOLDS;
+  localparam logic [FOLD_W-1:0] LAST_FOLD = FOLD_W'(NUM_FOLDS - 1);
+
+  logic checking;
+  logic sweep_start;
+  logic sweep_end;
+
+  // Checks start one cycle after reset, so that a property that samples the
+  // edge on which reset ends does not see the design still in reset.
+  always_ff @(posedge clk) begin
+    checking <= rst_n;
+  end
+
+  assign sweep_start = start_sample || start_dump || start_clear || start_abort;
+  assign sweep_end   = sweep_busy && (sweep_fold == LAST_FOLD);
+
+  // --------------------------------------------------------------------------
+  // Shadow state
+  // --------------------------------------------------------------------------
+  int unsigned                fifo_count;
+  int unsigned                record_count;
+  longint unsigned            used_in;
+  longint unsigned            used_swept;
+  int unsigned                rows_in_dump;
+  int unsigned                dumps_in_interval;
+  logic            [ROWS-1:0] row_fresh;
+  logic                       first_sweep_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count        <= 0;
+      record_count      <= 0;
+      used_in           <= 0;
+      used_swept        <= 0;
+      rows_in_dump      <= 0;
+      dumps_in_interval <= 0;
+      row_fresh         <= '0;
+      first_sweep_seen  <= 1'b0;
+    end else begin
+      fifo_count   <= fifo_count + 32'(fifo_push) - 32'(fifo_pop);
+      record_count <= record_count + 32'(record_push) - 32'(record_pop);
+      used_in      <= used_in + 64'(fifo_push_used);
+      used_swept   <= used_swept + 64'(window_advance);
+
+      if (row_valid) begin
+        rows_in_dump <= (rows_in_dump == NUM_FOLDS - 1) ? 0 : rows_in_dump + 1;
+        if (row_fold == LAST_FOLD) begin
+          dumps_in_interval <= dumps_in_interval + 1;
+        end
+      end
+      if (desc_valid) begin
+        dumps_in_interval <= 0;
+      end
+
+      // A read takes the word from before a write in the same cycle.
+      if (ram_read) begin
+        row_fresh[ram_read_addr] <= 1'b0;
+      end
+      if (ram_write) begin
+        row_fresh[ram_write_addr] <= 1'b1;
+      end
+
+      // The first sweep after reset falls on an edge that the properties
+      // below skip, so it is checked here.
+      if (sweep_start) begin
+        first_sweep_seen <= 1'b1;
+        clear_first_after_reset : assert (first_sweep_seen || start_clear);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sample ports and FIFOs
+  // --------------------------------------------------------------------------
+  ports_exclusive :
+  assert property (@(posedge clk) disable iff (!checking) !(sample0_valid && sample1_valid));
+
+  sample_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!checking)
+      fifo_push && !fifo_pop |-> fifo_count < MF_FIFO_DEPTH);
+
+  sample_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!checking) fifo_pop |-> fifo_count > 0);
+
+  record_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_push && !record_pop |-> record_count < 2);
+
+  record_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!checking) record_pop |-> record_count > 0);
+
+  // --------------------------------------------------------------------------
+  // Sweeps
+  // --------------------------------------------------------------------------
+  // Work is never left waiting while the sequencer is free.
+  sweep_back_to_back :
+  assert property (@(posedge clk) disable iff (!checking)
+      (!sweep_busy || sweep_end) && fifo_count > 0 |-> sweep_start);
+
+  sweep_starts_only_when_free :
+  assert property (@(posedge clk) disable iff (!checking) sweep_start |-> !sweep_busy || sweep_end);
+
+  sweep_one_kind :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      {start_sample, start_dump, start_clear, start_abort}
+  ));
+
+  sweep_first_fold :
+  assert property (@(posedge clk) disable iff (!checking)
+      sweep_start |=> sweep_busy && sweep_fold == '0);
+
+  sweep_fold_steps :
+  assert property (@(posedge clk) disable iff (!checking)
+      sweep_busy && !sweep_end |=> sweep_busy && sweep_fold == $past(
+      sweep_fold
+  ) + 1'b1);
+
+  sweep_kind_known :
+  assert property (@(posedge clk) disable iff (!checking) sweep_busy |-> $onehot(
+      {sweep_sample, sweep_dump, sweep_clear}
+  ));
+
+  dump_after_last_part :
+  assert property (@(posedge clk) disable iff (!checking)
+      sweep_end && sweep_sample && sweep_last_part |-> start_dump);
+
+  dump_only_after_last_part :
+  assert property (@(posedge clk) disable iff (!checking)
+      start_dump |-> sweep_end && sweep_sample && sweep_last_part);
+
+  // Every used sample that enters is swept once, and each sweep advances
+  // the window once.
+  samples_swept_once :
+  assert property (@(posedge clk) disable iff (!checking) used_swept <= used_in);
+
+  samples_all_swept :
+  assert property (@(posedge clk) disable iff (!checking)
+      !sweep_busy && fifo_count == 0 |-> used_swept == used_in);
+
+  // --------------------------------------------------------------------------
+  // Replica window
+  // --------------------------------------------------------------------------
+  window_swap_expected :
+  assert property (@(posedge clk) disable iff (!checking)
+      window_swap |-> start_sample && head_first_pass);
+
+  window_swap_taken :
+  assert property (@(posedge clk) disable iff (!checking)
+      start_sample && head_first_pass |-> window_swap);
+
+  window_swap_alone :
+  assert property (@(posedge clk) disable iff (!checking) !(window_swap && window_advance));
+
+  window_advance_last_fold :
+  assert property (@(posedge clk) disable iff (!checking)
+      window_advance |-> sweep_end && sweep_sample);
+
+  window_read_in_sample :
+  assert property (@(posedge clk) disable iff (!checking)
+      window_read |-> sweep_busy && sweep_sample);
+
+  // --------------------------------------------------------------------------
+  // Accumulator RAM
+  // --------------------------------------------------------------------------
+  ram_read_written :
+  assert property (@(posedge clk) disable iff (!checking) ram_read |-> row_fresh[ram_read_addr]);
+
+  ram_no_same_row :
+  assert property (@(posedge clk) disable iff (!checking)
+      ram_read && ram_write |-> ram_read_addr != ram_write_addr);
+
+  ram_halves_apart :
+  assert property (@(posedge clk) disable iff (!checking)
+      ram_read && ram_write |-> ram_read_addr[FOLD_W] != ram_write_addr[FOLD_W] ||
+                                ram_read_addr[FOLD_W-1:0] < ram_write_addr[FOLD_W-1:0]);
+
+  // --------------------------------------------------------------------------
+  // Dump rows and descriptors
+  // --------------------------------------------------------------------------
+  rows_in_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      row_valid && row_fold != LAST_FOLD |=>
+      row_valid && row_fold == $past(
+      row_fold
+  ) + 1'b1 && row_part == $past(
+      row_part
+  ));
+
+  rows_start_at_fold_zero :
+  assert property (@(posedge clk) disable iff (!checking)
+      row_valid && rows_in_dump == 0 |-> row_fold == '0);
+
+  rows_part_index :
+  assert property (@(posedge clk) disable iff (!checking)
+      row_valid |-> row_part == PART_W'(dumps_in_interval));
+
+  rows_within_partials :
+  assert property (@(posedge clk) disable iff (!checking)
+      row_valid |-> dumps_in_interval < MAX_PARTIALS);
+
+  desc_alone :
+  assert property (@(posedge clk) disable iff (!checking) !(desc_valid && row_valid));
+
+  desc_after_last_row :
+  assert property (@(posedge clk) disable iff (!checking) desc_valid && !desc.rec.aborted |-> $past(
+      row_valid
+  ) && $past(
+      row_fold
+  ) == LAST_FOLD);
+
+  desc_counts_partials :
+  assert property (@(posedge clk) disable iff (!checking)
+      desc_valid && !desc.rec.aborted |-> dumps_in_interval == int'(desc.cfg.npart));
+
+  desc_aborted_is_last :
+  assert property (@(posedge clk) disable iff (!checking)
+      desc_valid && desc.rec.aborted |-> desc.last_int);
+
+  desc_known :
+  assert property (@(posedge clk) disable iff (!checking) desc_valid |-> !$isunknown(desc));
+
+  rows_known :
+  assert property (@(posedge clk) disable iff (!checking) row_valid |-> !$isunknown(
+      {row_part, row_fold}
+  ));
+
+  job_end_pulse :
+  assert property (@(posedge clk) disable iff (!checking) job_end |=> !job_end);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  cover_fifo_full :
+  cover property (@(posedge clk) disable iff (!checking) fifo_count == MF_FIFO_DEPTH);
+
+  cover_sample_after_dump :
+  cover property (@(posedge clk) disable iff (!checking) sweep_end && sweep_dump && start_sample);
+
+  cover_abort_after_dump :
+  cover property (@(posedge clk) disable iff (!checking) sweep_end && sweep_dump && start_abort);
+
+  cover_records_full :
+  cover property (@(posedge clk) disable iff (!checking) record_count == 2);
+
+  cover_saturation :
+  cover property (@(posedge clk) disable iff (!checking) desc_valid && desc.flags.acc_sat);
+
+  cover_clipping :
+  cover property (@(posedge clk) disable iff (!checking) desc_valid && desc.flags.dump_clip);
+
+endmodule
+
+bind pa_mf pa_mf_sva u_pa_mf_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sample0_valid  (samples0.valid),
+    .sample1_valid  (samples1.valid),
+    .fifo_push      (fifo_push),
+    .fifo_push_used (fifo_push && !in_sample.tag.end_token),
+    .fifo_pop       (fifo_pop),
+    .head_first_pass(fifo_head.first_pass),
+    .record_push    (pass.record_valid),
+    .record_pop     (record_pop),
+    .sweep_busy     (sweep_busy),
+    .sweep_fold     (sweep_fold),
+    .sweep_sample   (sweep_kind == SWEEP_SAMPLE),
+    .sweep_dump     (sweep_kind == SWEEP_DUMP),
+    .sweep_clear    (sweep_kind == SWEEP_CLEAR),
+    .sweep_last_part(sweep_entry.last_part),
+    .start_sample   (start_sample),
+    .start_dump     (start_dump),
+    .start_clear    (start_clear),
+    .start_abort    (start_abort),
+    .window_read    (window.read),
+    .window_advance (window.advance),
+    .window_swap    (window.swap),
+    .ram_read       (u_datapath.read),
+    .ram_read_addr  (u_datapath.read_addr),
+    .ram_write      (u_datapath.write),
+    .ram_write_addr (u_datapath.write_addr),
+    .row_valid      (dump.row_valid),
+    .row_part       (dump.row_part),
+    .row_fold       (dump.row_fold),
+    .desc_valid     (dump.desc_valid),
+    .desc           (dump.desc),
+    .job_end        (pass.job_end)
+);

@@ -1,0 +1,461 @@
+// ============================================================================
+// pa_mf.sv : folded matched filter with ping-pong accumulators
+// ============================================================================
+
+module pa_mf
+  import pa_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          pa_sample_if.sink   samples0,
+          pa_sample_if.sink   samples1,
+          pa_pass_if.filter   pass,
+          pa_window_if.filter window,
+          pa_dump_if.filter   dump
+);
+
+  // --------------------------------------------------------------------------
+  // Types
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SWEEP_SAMPLE = 2'd0,
+    SWEEP_DUMP   = 2'd1,
+    SWEEP_CLEAR  = 2'd2
+  } sweep_e;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] i;
+    logic signed [SAMPLE_W-1:0] q;
+    logic                       first_job;
+    logic                       first_pass;
+    logic                       last_part;
+    logic                       last_int;
+    logic                       last_pass;
+    logic                       last_job;
+    logic                       end_token;
+    logic                       ctx;
+  } entry_t;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] i;
+    logic signed [SAMPLE_W-1:0] q;
+    logic                       last_part;
+    logic                       last_int;
+    logic                       last_pass;
+    logic                       last_job;
+    logic                       end_token;
+  } sweep_t;
+
+  typedef struct packed {
+    logic              valid;
+    sweep_e            kind;
+    logic [FOLD_W-1:0] fold;
+    logic              half;
+    logic [PART_W-1:0] part;
+    logic              describe;
+  } stage_t;
+
+  typedef struct packed {
+    pa_mfcfg_t cfg;
+    logic      first_int;
+    logic      last_int;
+    logic      aborted;
+  } desc_info_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+  localparam logic [FOLD_W-1:0] LAST_FOLD = FOLD_W'(NUM_FOLDS - 1);
+
+  // --------------------------------------------------------------------------
+  // Sample FIFO
+  // --------------------------------------------------------------------------
+  // Selections outside a pass carry no data for the filter and are dropped
+  // here, so that they take no sweep.
+  logic                     in_valid;
+  pa_sample_t               in_sample;
+  entry_t                   in_entry;
+  logic                     fifo_push;
+  logic                     fifo_pop;
+  logic                     fifo_empty;
+  logic       [ENTRY_W-1:0] fifo_head_bits;
+  entry_t                   fifo_head;
+
+  assign in_valid = samples0.valid || samples1.valid;
+  assign in_sample = samples0.valid ? samples0.sample : samples1.sample;
+  assign fifo_push = in_valid && (in_sample.tag.use_sample || in_sample.tag.end_token);
+
+  assign in_entry = '{
+          i: in_sample.i,
+          q: in_sample.q,
+          first_job: in_sample.tag.first_job,
+          first_pass: in_sample.tag.first_pass,
+          last_part: in_sample.tag.last_part,
+          last_int: in_sample.tag.last_int,
+          last_pass: in_sample.tag.last_pass,
+          last_job: in_sample.tag.last_job,
+          end_token: in_sample.tag.end_token,
+          ctx: in_sample.tag.ctx
+      };
+
+  pa_mf_fifo #(
+      .DEPTH(MF_FIFO_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_sample_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fifo_push),
+      .push_data(in_entry),
+      .pop      (fifo_pop),
+      .head     (fifo_head_bits),
+      .empty    (fifo_empty)
+  );
+
+  assign fifo_head = entry_t'(fifo_head_bits);
+
+  // --------------------------------------------------------------------------
+  // Pass record FIFO
+  // --------------------------------------------------------------------------
+  // Two entries, written in order and read in order. The sequencer never
+  // holds more than two records ahead of the filter, which the checker
+  // asserts together with the absence of pops while empty.
+  logic        record_pop;
+  pa_passrec_t records      [2];
+  logic        record_write;
+  logic        record_read;
+  pa_passrec_t record_head;
+
+  always_ff @(posedge clk) begin
+    if (pass.record_valid) begin
+      records[record_write] <= pass.record;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_write <= 1'b0;
+      record_read  <= 1'b0;
+    end else begin
+      record_write <= record_write ^ pass.record_valid;
+      record_read  <= record_read ^ record_pop;
+    end
+  end
+
+  assign record_head = records[record_read];
+
+  // --------------------------------------------------------------------------
+  // Sweep sequencer
+  // --------------------------------------------------------------------------
+  // A sweep is 16 fold cycles. The next sweep is chosen in the last fold
+  // cycle of the current one, so sweeps run back to back.
+  logic                    sweep_busy;
+  sweep_e                  sweep_kind;
+  logic       [FOLD_W-1:0] sweep_fold;
+  sweep_t                  sweep_entry;
+  sweep_t                  head_sweep;
+  logic                    read_half;
+  logic                    clear_pending;
+  pa_mfcfg_t               job_cfg;
+  logic       [PART_W-1:0] part_index;
+  logic                    first_interval;
+  desc_info_t              desc_info;
+
+  logic                    sweep_end;
+  logic                    sweep_free;
+  logic                    start_dump;
+  logic                    start_clear;
+  logic                    start_pop;
+  logic                    start_sample;
+  logic                    start_abort;
+  logic                    sweep_start;
+  logic                    sweep_describes;
+
+  assign sweep_end = sweep_busy && (sweep_fold == LAST_FOLD);
+  assign sweep_free = !sweep_busy || sweep_end;
+  assign start_dump = sweep_end && (sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_part;
+  assign start_clear = sweep_free && !start_dump && clear_pending;
+  assign start_pop = sweep_free && !start_dump && !clear_pending && !fifo_empty;
+  assign start_sample = start_pop && !fifo_head.end_token;
+  assign start_abort = start_pop && fifo_head.end_token;
+  assign sweep_start = start_dump || start_clear || start_pop;
+  assign fifo_pop = start_pop;
+
+  assign head_sweep = '{
+          i: fifo_head.i,
+          q: fifo_head.q,
+          last_part: fifo_head.last_part,
+          last_int: fifo_head.last_int,
+          last_pass: fifo_head.last_pass,
+          last_job: fifo_head.last_job,
+          end_token: fifo_head.end_token
+      };
+
+  assign sweep_describes = ((sweep_kind == SWEEP_DUMP) && sweep_entry.last_int) ||
+                           ((sweep_kind == SWEEP_CLEAR) && sweep_entry.end_token);
+
+  // Sweep state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_busy    <= 1'b0;
+      sweep_kind    <= SWEEP_CLEAR;
+      sweep_fold    <= '0;
+      sweep_entry   <= '0;
+      read_half     <= 1'b0;
+      clear_pending <= 1'b1;
+    end else begin
+      if (sweep_start) begin
+        sweep_busy <= 1'b1;
+        sweep_fold <= '0;
+      end else if (sweep_end) begin
+        sweep_busy <= 1'b0;
+      end else if (sweep_busy) begin
+        sweep_fold <= sweep_fold + 1'b1;
+      end
+
+      if (start_dump) begin
+        sweep_kind <= SWEEP_DUMP;
+      end else if (start_clear) begin
+        sweep_kind  <= SWEEP_CLEAR;
+        sweep_entry <= '0;
+      end else if (start_sample) begin
+        sweep_kind  <= SWEEP_SAMPLE;
+        sweep_entry <= head_sweep;
+      end else if (start_abort) begin
+        sweep_kind  <= SWEEP_CLEAR;
+        sweep_entry <= head_sweep;
+      end
+
+      if (sweep_end) begin
+        read_half <= !read_half;
+      end
+      if (start_clear) begin
+        clear_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Job settings, partial index and interval position
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_cfg        <= '0;
+      part_index     <= '0;
+      first_interval <= 1'b1;
+      desc_info      <= '0;
+    end else begin
+      if (start_pop && fifo_head.first_job) begin
+        job_cfg <= pass.context_cfg[fifo_head.ctx];
+      end
+
+      if (sweep_end && (sweep_kind == SWEEP_DUMP)) begin
+        part_index <= sweep_entry.last_int ? '0 : part_index + 1'b1;
+        if (sweep_entry.last_int) begin
+          first_interval <= sweep_entry.last_pass;
+        end
+      end else if (sweep_end && (sweep_kind == SWEEP_CLEAR) && sweep_entry.end_token) begin
+        part_index     <= '0;
+        first_interval <= 1'b1;
+      end
+
+      if (sweep_end && sweep_describes) begin
+        desc_info <= '{
+            cfg: job_cfg,
+            first_int: first_interval,
+            last_int: (sweep_kind == SWEEP_DUMP) ? sweep_entry.last_pass : 1'b1,
+            aborted: (sweep_kind == SWEEP_CLEAR)
+        };
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Replica window
+  // --------------------------------------------------------------------------
+  // The swap is pulsed while the sample is chosen, one cycle before its first
+  // fold read. The advance comes with the last fold read, which still sees
+  // the window before the slide.
+  assign window.read    = sweep_busy && (sweep_kind == SWEEP_SAMPLE);
+  assign window.fold    = sweep_fold;
+  assign window.advance = sweep_end && (sweep_kind == SWEEP_SAMPLE);
+  assign window.swap    = start_sample && fifo_head.first_pass;
+
+  // --------------------------------------------------------------------------
+  // Fold pipeline
+  // --------------------------------------------------------------------------
+  // Issue: RAM and window reads. Read stage: data arrive. Add stage: lanes
+  // add or prescale. Write stage: RAM write and dump rounding. Row stage:
+  // rows and descriptors leave.
+  stage_t                     read_stage;
+  stage_t                     add_stage;
+  stage_t                     write_stage;
+  logic signed [SAMPLE_W-1:0] read_i;
+  logic signed [SAMPLE_W-1:0] read_q;
+  logic        [         3:0] read_shift;
+  logic signed [  SAMPLE_W:0] plus_i;
+  logic signed [  SAMPLE_W:0] minus_i;
+  logic signed [  SAMPLE_W:0] plus_q;
+  logic signed [  SAMPLE_W:0] minus_q;
+  logic        [         3:0] prescale;
+  logic                       add_round;
+  logic                       write_round;
+  logic                       row_describe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_stage   <= '0;
+      add_stage    <= '0;
+      write_stage  <= '0;
+      read_i       <= '0;
+      read_q       <= '0;
+      read_shift   <= '0;
+      plus_i       <= '0;
+      minus_i      <= '0;
+      plus_q       <= '0;
+      minus_q      <= '0;
+      prescale     <= '0;
+      add_round    <= 1'b0;
+      write_round  <= 1'b0;
+      row_describe <= 1'b0;
+    end else begin
+      read_stage <= '{
+          valid: sweep_busy,
+          kind: sweep_kind,
+          fold: sweep_fold,
+          half: !read_half,
+          part: part_index,
+          describe: sweep_end && sweep_describes
+      };
+      read_i <= sweep_entry.i;
+      read_q <= sweep_entry.q;
+      read_shift <= job_cfg.dump_shift;
+
+      // A dump shifts by one less here and rounds the last bit in the write
+      // stage, which keeps each step to one short operation.
+      add_stage <= read_stage;
+      plus_i <= (SAMPLE_W + 1)'(read_i);
+      minus_i <= -(SAMPLE_W + 1)'(read_i);
+      plus_q <= (SAMPLE_W + 1)'(read_q);
+      minus_q <= -(SAMPLE_W + 1)'(read_q);
+      prescale <= (read_shift == '0) ? '0 : read_shift - 1'b1;
+      add_round <= (read_shift != '0);
+
+      write_stage <= add_stage;
+      write_round <= add_round;
+      row_describe <= write_stage.valid && write_stage.describe;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lanes and accumulator RAM
+  // --------------------------------------------------------------------------
+  logic                  sat_event;
+  logic                  clip_event;
+  logic [DUMP_ROW_W-1:0] row_data;
+
+  pa_mf_datapath u_datapath (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (sweep_busy && (sweep_kind != SWEEP_CLEAR)),
+      .read_addr ({read_half, sweep_fold}),
+      .slice     (window.slice),
+      .accumulate(add_stage.valid && (add_stage.kind == SWEEP_SAMPLE)),
+      .plus_i    (plus_i),
+      .minus_i   (minus_i),
+      .plus_q    (plus_q),
+      .minus_q   (minus_q),
+      .prescale  (prescale),
+      .write     (write_stage.valid),
+      .write_zero(write_stage.kind != SWEEP_SAMPLE),
+      .write_addr({write_stage.half, write_stage.fold}),
+      .round     (write_round),
+      .dumping   (write_stage.valid && (write_stage.kind == SWEEP_DUMP)),
+      .sat_event (sat_event),
+      .clip_event(clip_event),
+      .row_data  (row_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Rows, descriptors and status
+  // --------------------------------------------------------------------------
+  logic                     row_valid;
+  logic        [PART_W-1:0] row_part;
+  logic        [FOLD_W-1:0] row_fold;
+  logic                     acc_sat;
+  logic                     dump_clip;
+  logic                     pass_done;
+  pa_passrec_t              pass_record;
+  pa_desc_t                 desc_next;
+  logic                     desc_valid;
+  pa_desc_t                 desc;
+  logic                     job_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid <= 1'b0;
+      row_part  <= '0;
+      row_fold  <= '0;
+    end else begin
+      row_valid <= write_stage.valid && (write_stage.kind == SWEEP_DUMP);
+      row_part  <= write_stage.part;
+      row_fold  <= write_stage.fold;
+    end
+  end
+
+  // A pass ends with the descriptor of its last interval or of an abort.
+  // Its record leaves with it, and the sticky flags restart for the next
+  // pass, whose first sample is added onto zeros and cannot saturate.
+  assign pass_done  = row_describe && desc_info.last_int;
+  assign record_pop = pass_done;
+
+  always_comb begin
+    pass_record = record_head;
+    if (desc_info.aborted) begin
+      pass_record.aborted = 1'b1;
+    end
+  end
+
+  assign desc_next = '{
+          rec: pass_done ? pass_record : '0,
+          cfg: desc_info.cfg,
+          first_int: desc_info.first_int,
+          last_int: desc_info.last_int,
+          flags: '{
+              acc_sat: acc_sat,
+              dump_clip: dump_clip || clip_event,
+              overrun: 1'b0,
+              nc_sat: 1'b0
+          }
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_sat    <= 1'b0;
+      dump_clip  <= 1'b0;
+      desc_valid <= 1'b0;
+      desc       <= '0;
+      job_end    <= 1'b0;
+    end else begin
+      if (pass_done) begin
+        acc_sat   <= 1'b0;
+        dump_clip <= 1'b0;
+      end else begin
+        acc_sat   <= acc_sat || sat_event;
+        dump_clip <= dump_clip || clip_event;
+      end
+
+      desc_valid <= row_describe;
+      if (row_describe) begin
+        desc <= desc_next;
+      end
+
+      job_end <= sweep_end && (((sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_job) ||
+                               ((sweep_kind == SWEEP_CLEAR) && sweep_entry.end_token));
+    end
+  end
+
+  assign dump.row_valid  = row_valid;
+  assign dump.row_part   = row_part;
+  assign dump.row_fold   = row_fold;
+  assign dump.row_data   = row_data;
+  assign dump.desc_valid = desc_valid;
+  assign dump.desc       = desc;
+  assign pass.job_end    = job_end;
+
+endmodule

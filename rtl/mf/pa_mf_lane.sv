@@ -1,0 +1,104 @@
+// ============================================================================
+// pa_mf_lane.sv : add-subtract lane of the folded matched filter
+// ============================================================================
+
+module pa_mf_lane
+  import pa_pkg::*;
+(
+    input  logic                       clk,
+    // Read stage
+    input  logic        [ 2*ACC_W-1:0] read_word,
+    input  logic                       replica,
+    // Add stage
+    input  logic signed [  SAMPLE_W:0] plus_i,
+    input  logic signed [  SAMPLE_W:0] minus_i,
+    input  logic signed [  SAMPLE_W:0] plus_q,
+    input  logic signed [  SAMPLE_W:0] minus_q,
+    input  logic                       accumulate,
+    input  logic        [         3:0] prescale,
+    output logic                       saturated,
+    // Write stage
+    input  logic                       round,
+    output logic        [ 2*ACC_W-1:0] write_word,
+    output logic                       clipped,
+    // Row stage
+    output logic        [2*DUMP_W-1:0] dump_word
+);
+
+  localparam logic signed [ACC_W:0] SUM_MAX = (ACC_W + 1)'(ACC_MAX);
+  localparam logic signed [ACC_W:0] SUM_MIN = -(ACC_W + 1)'(ACC_MAX);
+  localparam logic signed [ACC_W-1:0] ACC_HIGH = ACC_W'(ACC_MAX);
+  localparam logic signed [ACC_W-1:0] ACC_LOW = -ACC_W'(ACC_MAX);
+  localparam logic signed [DUMP_W-1:0] DUMP_HIGH = DUMP_W'(DUMP_MAX);
+  localparam logic signed [DUMP_W-1:0] DUMP_LOW = -DUMP_W'(DUMP_MAX);
+  localparam logic signed [ACC_W:0] ROUND_ONE = (ACC_W + 1)'(1);
+  localparam logic signed [ACC_W:0] BYTE_MAX = (ACC_W + 1)'(DUMP_MAX);
+  localparam logic signed [ACC_W:0] BYTE_MIN = -(ACC_W + 1)'(DUMP_MAX);
+
+  logic [2*ACC_W-1:0] read_q;
+  logic               replica_q;
+  logic [        1:0] part_saturated;
+  logic [        1:0] part_clipped;
+
+  // ---- Read registers ----
+  always_ff @(posedge clk) begin
+    read_q    <= read_word;
+    replica_q <= replica;
+  end
+
+  // ---- I and Q ----
+  // Part 0 is I in the low half of the word, part 1 is Q.
+  for (genvar part = 0; part < 2; part++) begin : g_part
+    logic signed [ ACC_W-1:0] acc;
+    logic signed [SAMPLE_W:0] operand;
+    logic signed [   ACC_W:0] sum;
+    logic                     over;
+    logic                     under;
+    logic signed [ ACC_W-1:0] accumulated;
+    logic signed [ ACC_W-1:0] prescaled;
+    logic signed [ ACC_W-1:0] staged_q;
+    logic signed [   ACC_W:0] rounded;
+    logic                     clip_high;
+    logic                     clip_low;
+    logic signed [DUMP_W-1:0] clamped;
+    logic signed [DUMP_W-1:0] dump_q;
+
+    // Add stage
+    assign acc = $signed(read_q[part*ACC_W+:ACC_W]);
+    if (part == 0) begin : g_i
+      assign operand = replica_q ? minus_i : plus_i;
+    end else begin : g_q
+      assign operand = replica_q ? minus_q : plus_q;
+    end
+    assign sum = (ACC_W + 1)'(acc) + (ACC_W + 1)'(operand);
+    assign over = (sum > SUM_MAX);
+    assign under = (sum < SUM_MIN);
+    assign accumulated = over ? ACC_HIGH : under ? ACC_LOW : $signed(sum[ACC_W-1:0]);
+    assign prescaled = acc >>> prescale;
+    assign part_saturated[part] = over || under;
+
+    // The write register also carries the prescaled dump value into the
+    // rounding step, so a dump needs no register of its own.
+    always_ff @(posedge clk) begin
+      staged_q <= accumulate ? accumulated : prescaled;
+    end
+
+    // Write stage
+    assign rounded = round ? ((ACC_W + 1)'(staged_q) + ROUND_ONE) >>> 1 : (ACC_W + 1)'(staged_q);
+    assign clip_high = (rounded > BYTE_MAX);
+    assign clip_low = (rounded < BYTE_MIN);
+    assign clamped = clip_high ? DUMP_HIGH : clip_low ? DUMP_LOW : $signed(rounded[DUMP_W-1:0]);
+    assign part_clipped[part] = clip_high || clip_low;
+
+    always_ff @(posedge clk) begin
+      dump_q <= clamped;
+    end
+
+    assign write_word[part*ACC_W+:ACC_W]  = $unsigned(staged_q);
+    assign dump_word[part*DUMP_W+:DUMP_W] = $unsigned(dump_q);
+  end
+
+  assign saturated = |part_saturated;
+  assign clipped   = |part_clipped;
+
+endmodule
