@@ -477,9 +477,12 @@ that have started, and POP frees one. No report is ever dropped.
 At the selection that ends a pass, the next pass of the job starts with the
 following selection if an entry can be reserved and its window has been
 loaded. Otherwise the pass waits (STATUS.HELD) and the job's selections go on
-unused. When an entry becomes free it is reserved, and the pass starts at the
-first interval boundary at which its window, loaded for that boundary, is
-ready. The window load takes about 1,100 cycles. The waiting pass keeps its
+unused. When an entry becomes free it is reserved, and a window load is started
+for the next interval boundary. The pass starts at the first targeted
+boundary at which that window is ready. After each missed target the next
+target lies 2, 4, and so on up to 64 intervals ahead, so that intervals
+shorter than a window load, which takes about 1,100 cycles, cannot hold the
+pass forever. The waiting pass keeps its
 code offset and Doppler step, and its replica follows ``r = n + E_c + h`` at
 its real ``n``, so the secondary chip advances with the skipped periods. The
 report's START gives the pass's first selection.
@@ -489,7 +492,8 @@ report's START gives the pass's first selection.
 
 A write of ABORT.SEQ is accepted when a job is RUNNING with that sequence
 number. Otherwise, and also when the job's last selection is scheduled in the
-same cycle, it is refused with ABORT_SEQ and the job goes on. After an accepted
+same cycle or the cycle before, it is refused with ABORT_SEQ and the job goes
+on. After an accepted
 abort the next selection of the job's port is the end token. It carries no
 sample, and it ends the job with an aborted report. A waiting job without a
 reserved entry sends its end token at the first selection after an entry is
@@ -563,8 +567,8 @@ Where two requests meet on one resource, the outcome is as follows.
   start.
 * A flush in the cycle in which the head job starts drops the rest of the
   queue, and the started job runs.
-* An abort in the cycle of the job's last selection is refused, and the job
-  ends normally.
+* An abort in the cycle of the job's last selection, or the cycle after it, is
+  refused, and the job ends normally.
 * An abort of a waiting job is accepted, and its end token waits for an entry.
 * A pop in the cycle in which a report enters the FIFO pops the old head, and
   is refused if the FIFO was empty.

@@ -27,4 +27,12 @@ rtl/mf/pa_mf_lane.sv
 rtl/mf/pa_mf_datapath.sv
 rtl/mf/pa_mf.sv
 rtl/top/pa_top.sv
+rtl/ctrl/pa_job_stage.sv
+rtl/ctrl/pa_job_queue.sv
+rtl/ctrl/pa_port_regs.sv
+rtl/ctrl/pa_ctrl_regs.sv
+rtl/ctrl/pa_seq_grid.sv
+rtl/ctrl/pa_seq_schedule.sv
+rtl/ctrl/pa_seq_preload.sv
+rtl/ctrl/pa_seq.sv
 rtl/ctrl/pa_ctrl.sv
