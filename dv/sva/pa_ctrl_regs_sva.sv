@@ -26,19 +26,16 @@ module pa_ctrl_regs_sva
     input logic          start,
 
     // Resources
-    input logic [NUM_CODE_BUFS-1:0]                buffer_named,
-    input logic [    NUM_PORTS-1:0][NUM_BANKS-1:0] bank_named,
-    input logic [    NUM_PORTS-1:0][NUM_BANKS-1:0] taps_pending,
-    input logic                                    busy,
-    input logic                                    busy_code_buf,
-    input logic                                    busy_port,
-    input logic                                    busy_tap_bank,
-    input logic                                    code_write,
-    input logic                                    code_buffer,
-    input logic                                    tap_write0,
-    input logic                                    tap_bank0,
-    input logic                                    tap_write1,
-    input logic                                    tap_bank1,
+    input logic [NUM_CODE_BUFS-1:0]                           buffer_named,
+    input logic [    NUM_PORTS-1:0][NUM_BANKS-1:0]            bank_named,
+    input logic                                               busy,
+    input logic                                               busy_code_buf,
+    input logic                                               busy_port,
+    input logic                                               busy_tap_bank,
+    input logic                                               code_write,
+    input logic                                               code_buffer,
+    input logic [    NUM_BANKS-1:0][ MAX_TAPS-1:0][TAP_W-1:0] taps0,
+    input logic [    NUM_BANKS-1:0][ MAX_TAPS-1:0][TAP_W-1:0] taps1,
 
     // Results and interrupt
     input logic       result_pop,
@@ -89,6 +86,11 @@ module pa_ctrl_regs_sva
   a_head_empty :
   assert property (queue_count == '0 |-> !head_valid);
 
+  // The head is offered whenever the queue holds a job, except in the cycle
+  // after a flush
+  a_head_offered :
+  assert property (queue_count != '0 && !$past(queue_flush) |-> head_valid);
+
   // The validation flags are registered from the staging words
   a_submit_settled :
   assert property (queue_push |-> !$past(stage_write));
@@ -132,19 +134,34 @@ module pa_ctrl_regs_sva
   assert property (
       code_write |-> !buffer_named[code_buffer] && !(busy && busy_code_buf == code_buffer));
 
-  // A tap leaves for the front end only while no job uses its bank and the
-  // head offered to the sequencer does not name it. A job submitted behind
-  // a tap write is held back until its bank has no taps in flight.
-  a_tap0_free :
-  assert property (
-      tap_write0 |-> !(busy && !busy_port && busy_tap_bank == tap_bank0) &&
-                     !(head_valid && !head.port && head.tap_bank == tap_bank0));
-  a_tap1_free :
-  assert property (
-      tap_write1 |-> !(busy && busy_port && busy_tap_bank == tap_bank1) &&
-                     !(head_valid && head.port && head.tap_bank == tap_bank1));
-  a_start_taps_settled :
-  assert property (start |-> !taps_pending[head.port][head.tap_bank]);
+  // The front end reads the taps of a bank for as long as a queued job or
+  // the busy job names it. The named banks come from the model queue.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                     bank_in_use;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][MAX_TAPS*TAP_W-1:0] bank_taps;
+
+  always_comb begin
+    bank_in_use = '0;
+    foreach (model_q[i]) begin
+      bank_in_use[model_q[i].port][model_q[i].tap_bank] = 1'b1;
+    end
+    if (busy) begin
+      bank_in_use[busy_port][busy_tap_bank] = 1'b1;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_taps[0][b] = taps0[b];
+      bank_taps[1][b] = taps1[b];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      a_taps_held :
+      assert property (bank_in_use[p][b] |=> $stable(bank_taps[p][b]));
+      a_taps_settled :
+      assert property (bank_in_use[p][b] |-> $stable(bank_taps[p][b]));
+    end
+  end
+
   a_start_named :
   assert property (start |-> bank_named[head.port][head.tap_bank] && buffer_named[head.code_buf]);
 
@@ -188,17 +205,14 @@ bind pa_ctrl_regs pa_ctrl_regs_sva u_sva (
     .start            (jobs.start),
     .buffer_named     (buffer_named),
     .bank_named       (bank_named),
-    .taps_pending     (taps_pending),
     .busy             (jobs.busy),
     .busy_code_buf    (jobs.busy_code_buf),
     .busy_port        (jobs.busy_port),
     .busy_tap_bank    (jobs.busy_tap_bank),
     .code_write       (codewr.write),
     .code_buffer      (codewr.buffer),
-    .tap_write0       (fecfg0.tap_write),
-    .tap_bank0        (fecfg0.tap_bank),
-    .tap_write1       (fecfg1.tap_write),
-    .tap_bank1        (fecfg1.tap_bank),
+    .taps0            (fecfg0.taps),
+    .taps1            (fecfg1.taps),
     .result_pop       (results.pop),
     .result_head_valid(results.head_valid),
     .irq_status       (irq_status),

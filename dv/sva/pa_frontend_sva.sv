@@ -33,7 +33,11 @@ module pa_frontend_sva
     input logic                         busy,
     input logic [           SLOT_W-1:0] request_slot,
     input logic                         request_token,
-    input logic                         read_valid
+    input logic                         read_valid,
+
+    // Taps
+    input logic [NUM_BANKS-1:0][MAX_TAPS-1:0][TAP_W-1:0] taps,
+    input logic                                          bank
 );
 
   localparam int SPACING = 15;
@@ -197,6 +201,35 @@ module pa_frontend_sva
   else $error("delay line lost the history of a request (distance %0d)", distance);
 
   // --------------------------------------------------------------------------
+  // Taps held while requests are in the filter
+  // --------------------------------------------------------------------------
+  // A request is in the filter from its entry into the queue to its last tap
+  // read. The register file must hold the latched bank for all that time.
+  logic                           in_filter;
+  logic                           in_filter_q;
+  logic                           still_in_filter;
+  logic [MAX_TAPS-1:0][TAP_W-1:0] bank_taps;
+  logic [MAX_TAPS-1:0][TAP_W-1:0] other_taps;
+
+  assign in_filter  = request_valid || queue_count != '0 || busy || read_valid;
+  assign bank_taps  = taps[bank];
+  assign other_taps = taps[!bank];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_filter_q <= 1'b0;
+    end else begin
+      in_filter_q <= in_filter;
+    end
+  end
+
+  assign still_in_filter = in_filter && in_filter_q;
+
+  a_taps_held :
+  assert property (@(posedge clk) disable iff (!rst_n) still_in_filter |-> $stable(bank_taps))
+  else $error("taps of bank %0d changed while a request was in the filter", bank);
+
+  // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   c_backlog :
@@ -204,6 +237,9 @@ module pa_frontend_sva
 
   c_queue_wait :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count != '0 && !queue_pop);
+
+  c_other_bank_written :
+  cover property (@(posedge clk) disable iff (!rst_n) still_in_filter && !$stable(other_taps));
 
   c_end_token :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_sample.tag.end_token);
@@ -238,5 +274,7 @@ bind pa_frontend pa_frontend_sva #(
     .busy         (u_fir.busy),
     .request_slot (u_fir.current.slot),
     .request_token(u_fir.current.tag.end_token),
-    .read_valid   (u_fir.read_valid)
+    .read_valid   (u_fir.read_valid),
+    .taps         (cfg.taps),
+    .bank         (u_fir.bank)
 );

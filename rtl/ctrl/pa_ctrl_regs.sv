@@ -215,49 +215,42 @@ module pa_ctrl_regs
   // --------------------------------------------------------------------------
   // Ports
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0][         31:0] port_rdata;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] taps_pending;
-  logic                                port_write;
+  logic [NUM_PORTS-1:0][31:0] port_rdata;
+  logic                       port_write;
 
   pa_port_regs #(
       .BLANKING_EN(BLANKING_EN)
   ) u_port0 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write       (port_write && !unit_q),
-      .write_word  (word_q[PORT_WORD_W-1:0]),
-      .wdata       (wdata_q),
-      .strb        (strb_q),
-      .read_word   (word_q[PORT_WORD_W-1:0]),
-      .rdata       (port_rdata[0]),
-      .taps_pending(taps_pending[0]),
-      .fecfg       (fecfg0)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (port_write && !unit_q),
+      .write_word(word_q[PORT_WORD_W-1:0]),
+      .wdata     (wdata_q),
+      .strb      (strb_q),
+      .read_word (word_q[PORT_WORD_W-1:0]),
+      .rdata     (port_rdata[0]),
+      .fecfg     (fecfg0)
   );
 
   if (PORT1_EN) begin : g_port1
     pa_port_regs #(
         .BLANKING_EN(BLANKING_EN)
     ) u_port1 (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write       (port_write && unit_q),
-        .write_word  (word_q[PORT_WORD_W-1:0]),
-        .wdata       (wdata_q),
-        .strb        (strb_q),
-        .read_word   (word_q[PORT_WORD_W-1:0]),
-        .rdata       (port_rdata[1]),
-        .taps_pending(taps_pending[1]),
-        .fecfg       (fecfg1)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .write     (port_write && unit_q),
+        .write_word(word_q[PORT_WORD_W-1:0]),
+        .wdata     (wdata_q),
+        .strb      (strb_q),
+        .read_word (word_q[PORT_WORD_W-1:0]),
+        .rdata     (port_rdata[1]),
+        .fecfg     (fecfg1)
     );
   end else begin : g_no_port1
     assign fecfg1.blank_cfg = '0;
     assign fecfg1.ntaps_m1  = '0;
-    assign fecfg1.tap_write = 1'b0;
-    assign fecfg1.tap_bank  = 1'b0;
-    assign fecfg1.tap_index = '0;
-    assign fecfg1.tap_value = '0;
+    assign fecfg1.taps      = '0;
     assign port_rdata[1]    = '0;
-    assign taps_pending[1]  = '0;
   end
 
   // --------------------------------------------------------------------------
@@ -390,8 +383,7 @@ module pa_ctrl_regs
   // Queue head
   // --------------------------------------------------------------------------
   // The head is withheld for one cycle after a flush, so that a job submitted
-  // with the flush shows the sequencer a fresh head, and while its tap bank
-  // still has taps on their way to the front end.
+  // with the flush shows the sequencer a fresh head.
   logic flushed_q;
 
   always_ff @(posedge clk) begin
@@ -403,8 +395,7 @@ module pa_ctrl_regs
   end
 
   assign jobs.head = queue_head;
-  assign jobs.head_valid = queue_count != '0 && !flushed_q &&
-                           !taps_pending[queue_head.port][queue_head.tap_bank];
+  assign jobs.head_valid = queue_count != '0 && !flushed_q;
 
   // --------------------------------------------------------------------------
   // Error and interrupt

@@ -2,10 +2,8 @@
 // pa_port_regs.sv : blanking and FIR tap registers of one port
 // ============================================================================
 
-// The host writes up to four taps per bus write, but the front end takes one
-// tap a cycle. The taps are therefore held here, readable, and each written
-// tap is marked dirty until a scan has forwarded it. A bank with dirty taps
-// reports pending, and control keeps a job that names it from starting.
+// The tap flops drive the front end directly. Control refuses a write to a
+// bank that a queued or busy job names, so a bank in use never changes.
 module pa_port_regs
   import pa_pkg::*;
 #(
@@ -20,7 +18,6 @@ module pa_port_regs
     input  logic               [            3:0] strb,
     input  logic               [PORT_WORD_W-1:0] read_word,
     output logic               [           31:0] rdata,
-    output logic               [  NUM_BANKS-1:0] taps_pending,
            pa_fecfg_if.control                   fecfg
 );
 
@@ -32,8 +29,8 @@ module pa_port_regs
   localparam logic [PORT_WORD_W-1:0] WORD_NTAPS0 = PORT_BANK0_NTAPS[6:2];
   localparam logic [PORT_WORD_W-1:0] WORD_NTAPS1 = PORT_BANK1_NTAPS[6:2];
 
-  localparam int TAP_SLOTS = NUM_BANKS * MAX_TAPS;
-  localparam int SLOT_W = $clog2(TAP_SLOTS);
+  localparam int BANK_WORDS = MAX_TAPS / 4;
+  localparam int BANK_WORD_W = $clog2(BANK_WORDS);
 
   // --------------------------------------------------------------------------
   // Blanking and tap counts
@@ -69,82 +66,30 @@ module pa_port_regs
   assign fecfg.ntaps_m1  = ntaps_q;
 
   // --------------------------------------------------------------------------
-  // Tap store
+  // Tap banks
   // --------------------------------------------------------------------------
-  // Slot {bank, tap}. The tap words fill the upper half of the port window,
-  // bank 0 then bank 1, and word w of a bank holds taps 4w to 4w + 3.
-  logic [TAP_SLOTS-1:0][TAP_W-1:0] taps_q;
-  logic [TAP_SLOTS-1:0]            dirty_q;
-  logic [TAP_SLOTS-1:0]            slot_written;
-  logic [   SLOT_W-1:0]            scan_q;
-  logic                            forward;
+  // The tap words fill the upper half of the port window, bank 0 then bank 1,
+  // and word w of a bank holds taps 4w to 4w + 3.
+  logic [  NUM_BANKS-1:0][MAX_TAPS-1:0][TAP_W-1:0] taps_q;
+  logic                                            write_bank;
+  logic [BANK_WORD_W-1:0]                          write_bank_word;
 
-  logic                            tap_write_q;
-  logic                            tap_bank_q;
-  logic [TAP_IDX_W-1:0]            tap_index_q;
-  logic [    TAP_W-1:0]            tap_value_q;
+  assign write_bank      = write_word[PORT_WORD_W-2];
+  assign write_bank_word = write_word[BANK_WORD_W-1:0];
 
-  always_comb begin
-    for (int slot = 0; slot < TAP_SLOTS; slot++) begin
-      slot_written[slot] = write && write_word[PORT_WORD_W-1] &&
-                           write_word[PORT_WORD_W-2:0] == (PORT_WORD_W - 1)'(slot / 4) &&
-                           strb[slot%4];
-    end
-  end
-
-  // Reset marks every slot dirty, so the front end receives the reset
-  // values before any job can start.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      taps_q  <= '0;
-      dirty_q <= '1;
-    end else begin
-      for (int slot = 0; slot < TAP_SLOTS; slot++) begin
-        if (slot_written[slot]) begin
-          taps_q[slot] <= wdata[8*(slot%4)+:8];
-        end
-        if (slot_written[slot]) begin
-          dirty_q[slot] <= 1'b1;
-        end else if (forward && scan_q == SLOT_W'(slot)) begin
-          dirty_q[slot] <= 1'b0;
+      taps_q <= '0;
+    end else if (write && write_word[PORT_WORD_W-1]) begin
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) begin
+          taps_q[write_bank][{write_bank_word, 2'(b)}] <= wdata[8*b+:8];
         end
       end
     end
   end
 
-  // ---- Forwarding scan ----
-  assign forward = dirty_q[scan_q];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scan_q      <= '0;
-      tap_write_q <= 1'b0;
-      tap_bank_q  <= 1'b0;
-      tap_index_q <= '0;
-      tap_value_q <= '0;
-    end else begin
-      if (|dirty_q) begin
-        scan_q <= scan_q + SLOT_W'(1);
-      end
-      tap_write_q <= forward;
-      if (forward) begin
-        tap_bank_q  <= scan_q[SLOT_W-1];
-        tap_index_q <= scan_q[TAP_IDX_W-1:0];
-        tap_value_q <= taps_q[scan_q];
-      end
-    end
-  end
-
-  assign fecfg.tap_write = tap_write_q;
-  assign fecfg.tap_bank  = tap_bank_q;
-  assign fecfg.tap_index = tap_index_q;
-  assign fecfg.tap_value = $signed(tap_value_q);
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      taps_pending[b] = |dirty_q[b*MAX_TAPS+:MAX_TAPS] || (tap_write_q && tap_bank_q == b[0]);
-    end
-  end
+  assign fecfg.taps = taps_q;
 
   // --------------------------------------------------------------------------
   // Read back
@@ -153,7 +98,7 @@ module pa_port_regs
     rdata = '0;
     if (read_word[PORT_WORD_W-1]) begin
       for (int b = 0; b < 4; b++) begin
-        rdata[8*b+:8] = taps_q[{read_word[PORT_WORD_W-2:0], 2'(b)}];
+        rdata[8*b+:8] = taps_q[read_word[PORT_WORD_W-2]][{read_word[BANK_WORD_W-1:0], 2'(b)}];
       end
     end else begin
       case (read_word)

@@ -30,12 +30,9 @@ module pa_fir
     input logic       start_bank,
     input logic [4:0] start_shift,
 
-    // Tap banks
-    input logic                                       tap_write,
-    input logic                                       tap_bank,
-    input logic        [TAP_IDX_W-1:0]                tap_index,
-    input logic signed [    TAP_W-1:0]                tap_value,
-    input logic        [NUM_BANKS-1:0][TAP_IDX_W-1:0] ntaps_m1,
+    // Tap banks of the register file
+    input logic [NUM_BANKS-1:0][ MAX_TAPS-1:0][TAP_W-1:0] taps,
+    input logic [NUM_BANKS-1:0][TAP_IDX_W-1:0]            ntaps_m1,
 
     // Resampled samples
     output logic       out_valid,
@@ -71,23 +68,6 @@ module pa_fir
     end else if (start) begin
       bank      <= start_bank;
       out_shift <= start_shift;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Tap banks
-  // --------------------------------------------------------------------------
-  logic signed [TAP_W-1:0] taps[NUM_BANKS][MAX_TAPS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int t = 0; t < MAX_TAPS; t++) begin
-          taps[b][t] <= '0;
-        end
-      end
-    end else if (tap_write) begin
-      taps[tap_bank][tap_index] <= tap_value;
     end
   end
 
@@ -244,6 +224,9 @@ module pa_fir
   // --------------------------------------------------------------------------
   // Stage 1: delay-line and tap reads
   // --------------------------------------------------------------------------
+  // The taps come straight from the register file's flops, which hold still
+  // while a job names the bank. The 32-way tap select lands in the operand
+  // register, so the path from the register file is one mux deep.
   logic                       operand_valid;
   logic                       operand_first;
   logic                       operand_last;
@@ -296,8 +279,8 @@ module pa_fir
       operand_even_q   <= even_q;
       operand_odd_i    <= odd_i;
       operand_odd_q    <= odd_q;
-      operand_even_tap <= taps[bank][{read_pair, 1'b0}];
-      operand_odd_tap  <= taps[bank][{read_pair, 1'b1}];
+      operand_even_tap <= $signed(taps[bank][{read_pair, 1'b0}]);
+      operand_odd_tap  <= $signed(taps[bank][{read_pair, 1'b1}]);
     end
   end
 

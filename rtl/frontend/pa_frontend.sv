@@ -319,10 +319,7 @@ module pa_frontend
       .start          (sched.start),
       .start_bank     (sched.start_cfg.tap_bank),
       .start_shift    (sched.start_cfg.out_shift),
-      .tap_write      (cfg.tap_write),
-      .tap_bank       (cfg.tap_bank),
-      .tap_index      (cfg.tap_index),
-      .tap_value      (cfg.tap_value),
+      .taps           (cfg.taps),
       .ntaps_m1       (cfg.ntaps_m1),
       .out_valid      (samples.valid),
       .out_sample     (samples.sample)

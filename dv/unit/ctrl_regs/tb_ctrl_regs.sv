@@ -11,7 +11,6 @@ module tb_ctrl_regs
 );
 
   localparam int WATCHDOG_CYCLES = 200_000;
-  localparam int DRAIN_CYCLES = 200;
 
   // --------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -123,7 +122,7 @@ module tb_ctrl_regs
         seq_buf_q           <= jobs.head.code_buf;
         seq_bank_q          <= jobs.head.tap_bank;
         if (check_taps_at_start) begin
-          check_start_taps(jobs.head.port, jobs.head.tap_bank);
+          check_start_taps(int'(jobs.head.port), int'(jobs.head.tap_bank));
         end
       end
       if (jobs.abort) begin
@@ -178,7 +177,6 @@ module tb_ctrl_regs
   // --------------------------------------------------------------------------
   // Front end and code buffer models
   // --------------------------------------------------------------------------
-  logic [7:0] fe_taps[NUM_PORTS][NUM_BANKS][MAX_TAPS];
   logic [7:0] expected_taps[NUM_PORTS][NUM_BANKS][MAX_TAPS];
   logic [31:0] blank_count_value[NUM_PORTS];
 
@@ -194,26 +192,24 @@ module tb_ctrl_regs
   assign fecfg0.blank_count = blank_count_value[0];
   assign fecfg1.blank_count = blank_count_value[1];
 
-  initial begin
-    for (int p = 0; p < NUM_PORTS; p++)
-    for (int b = 0; b < NUM_BANKS; b++) for (int t = 0; t < MAX_TAPS; t++) fe_taps[p][b][t] = 8'hA5;
-  end
+  // The front end reads the taps bus directly
+  function automatic logic [7:0] bus_tap(input int port, input int bank, input int tap);
+    return (port == 0) ? fecfg0.taps[bank][tap] : fecfg1.taps[bank][tap];
+  endfunction
 
   always @(posedge clk) begin
-    if (fecfg0.tap_write) fe_taps[0][fecfg0.tap_bank][fecfg0.tap_index] <= fecfg0.tap_value;
-    if (fecfg1.tap_write) begin
-      check(PORT1_EN, "tap write to an absent port 1");
-      fe_taps[1][fecfg1.tap_bank][fecfg1.tap_index] <= fecfg1.tap_value;
+    if (rst_n && !PORT1_EN && fecfg1.taps != '0) begin
+      check(1'b0, "taps of an absent port 1 are not zero");
     end
     if (rst_n && codewr.write) begin
       code_log.push_back('{codewr.buffer, codewr.addr, codewr.data, codewr.strb});
     end
   end
 
-  task automatic check_start_taps(input logic port, input logic bank);
+  task automatic check_start_taps(input int port, input int bank);
     for (int t = 0; t < MAX_TAPS; t++) begin
-      check(fe_taps[port][bank][t] == expected_taps[port][bank][t], $sformatf(
-            "tap %0d of port %0d bank %0d not delivered before the start", t, port, bank));
+      check(bus_tap(port, bank, t) == expected_taps[port][bank][t], $sformatf(
+            "tap %0d of port %0d bank %0d wrong on the bus at the start", t, port, bank));
     end
   endtask
 
@@ -569,33 +565,51 @@ module tb_ctrl_regs
     return mask;
   endfunction
 
-  // Expected taps follow every accepted tap word write
+  // Expected taps follow every accepted tap word write, and the written
+  // word is on the bus by the end of the transfer.
   task automatic note_tap_write(input logic [15:0] addr, input logic [31:0] data,
                                 input logic [3:0] strb);
-    int port, word, bank;
+    int port, word, bank, tap;
+    logic [7:0] seen;
     port = int'(addr[7]);
     word = int'(addr[6:2]) - 16;
     if (addr[15:8] != 8'h01 || word < 0 || (port == 1 && !PORT1_EN)) return;
     bank = word / 8;
     for (int b = 0; b < 4; b++) begin
-      if (strb[b]) expected_taps[port][bank][4*(word%8)+b] = data[8*b+:8];
+      tap = 4 * (word % 8) + b;
+      if (strb[b]) expected_taps[port][bank][tap] = data[8*b+:8];
+      seen = bus_tap(port, bank, tap);
+      check(seen == expected_taps[port][bank][tap], $sformatf(
+            "tap %0d of port %0d bank %0d is 0x%02h on the bus after its write, expected 0x%02h",
+            tap,
+            port,
+            bank,
+            seen,
+            expected_taps[port][bank][tap]
+            ));
     end
   endtask
 
-  task automatic check_taps_delivered();
-    idle(DRAIN_CYCLES);
+  // Every tap on the bus matches the accepted writes. Port 1 of the minimal
+  // build is checked for zero every cycle instead.
+  task automatic check_taps_bus();
+    logic [7:0] seen;
+    @(negedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (p == 1 && !PORT1_EN) continue;
-      for (int b = 0; b < NUM_BANKS; b++)
-      for (int t = 0; t < MAX_TAPS; t++)
-      check(fe_taps[p][b][t] == expected_taps[p][b][t], $sformatf(
-            "front end tap %0d of port %0d bank %0d is 0x%02h, expected 0x%02h",
-            t,
-            p,
-            b,
-            fe_taps[p][b][t],
-            expected_taps[p][b][t]
-            ));
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int t = 0; t < MAX_TAPS; t++) begin
+          seen = bus_tap(p, b, t);
+          check(seen == expected_taps[p][b][t], $sformatf(
+                "front end tap %0d of port %0d bank %0d is 0x%02h, expected 0x%02h",
+                t,
+                p,
+                b,
+                seen,
+                expected_taps[p][b][t]
+                ));
+        end
+      end
     end
   endtask
 
@@ -657,7 +671,7 @@ module tb_ctrl_regs
     write(REG_IRQ_ENABLE, 32'h0);
     check(started_jobs.size() == 0 && abort_count == 0, "register sweep started or aborted a job");
     check(code_log.size() == 0, "register sweep wrote a code buffer");
-    check_taps_delivered();
+    check_taps_bus();
 
     // Port settings reach the front end
     if (BLANKING_EN) begin
@@ -1248,6 +1262,7 @@ module tb_ctrl_regs
             else note_tap_write(addr, ~value, strb);
           end
           write(port_address(p, b ? PORT_BANK1_NTAPS : PORT_BANK0_NTAPS), 32'h0, bank_error);
+          check_taps_bus();
 
           // The other bank of the port, and the same bank of the other port
           write(port_address(p, b ? PORT_BANK0_NTAPS : PORT_BANK1_NTAPS), 32'h5);
@@ -1316,17 +1331,19 @@ module tb_ctrl_regs
     check(!error && rdata == '0, "code word read back");
   endtask
 
-  // ---- Taps reach the front end before a job on their bank starts ----
-  task automatic test_tap_delivery();
+  // ---- Taps on the bus and a job behind tap writes ----
+  // The job is staged first, so that its submit follows the last tap write
+  // at once. It is offered and starts without waiting for the taps, while
+  // the other bank of its port is rewritten.
+  task automatic test_tap_bus();
     pa_job_t        job;
     logic    [31:0] value;
     logic    [ 3:0] strb;
+    logic    [15:0] addr;
     int             port;
 
-    check_taps_delivered();
+    check_taps_bus();
     port = PORT1_EN ? 1 : 0;
-    // The job is staged first, so that its submit follows the last tap write
-    // while taps are still on their way.
     for (int round = 0; round < 2; round++) begin
       job          = base_job(8'hC0);
       job.port     = 1'(port);
@@ -1338,18 +1355,27 @@ module tb_ctrl_regs
         write_strb(port_address(port, PORT_BANK0_TAPS + 16'(4 * w)), value, strb, ERR_NONE);
         note_tap_write(port_address(port, PORT_BANK0_TAPS + 16'(4 * w)), value, strb);
       end
+      command(32'(1) << CMD_SUBMIT);
+      check(jobs.head_valid, "head withheld after tap writes");
       check_taps_at_start = 1;
       seq_go = 1'b1;
-      command(32'(1) << CMD_SUBMIT);
-      check(!jobs.head_valid, "head offered while its taps are in flight");
-      idle(100);
+      idle(2);
       seq_go = 1'b0;
       check_taps_at_start = 0;
       check(started_jobs.size() == 1, "job behind tap writes did not start");
+      for (int w = 0; w < 8; w++) begin
+        value = $urandom;
+        addr  = port_address(port, PORT_BANK0_TAPS + 16'(32 * (1 - round) + 4 * w));
+        write(addr, value);
+        note_tap_write(addr, value, 4'hF);
+        addr = port_address(port, PORT_BANK0_TAPS + 16'(32 * round + 4 * w));
+        write(addr, value, ERR_BANK_BUSY);
+      end
+      check_taps_bus();
       finish_job();
       started_jobs.delete();
     end
-    check_taps_delivered();
+    check_taps_bus();
   endtask
 
   // ---- Interrupt ----
@@ -1505,7 +1531,7 @@ module tb_ctrl_regs
     command(32'(1) << CMD_SUBMIT);
     expect_queued(1, "submit after reset");
     command(32'(1) << CMD_FLUSH);
-    check_taps_delivered();
+    check_taps_bus();
   endtask
 
   // ---- Back-to-back transfers ----
@@ -1585,7 +1611,7 @@ module tb_ctrl_regs
     end
     if (test_name == "all" || test_name == "taps") begin
       $display("%0t: test taps", $time);
-      test_tap_delivery();
+      test_tap_bus();
     end
     if (test_name == "all" || test_name == "irq") begin
       $display("%0t: test irq", $time);

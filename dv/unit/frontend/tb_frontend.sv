@@ -326,20 +326,26 @@ module tb_frontend;
     sched.retune       = 1'b0;
     sched.retune_words = '0;
     sched.start        = 1'b0;
-    cfg.tap_write      = 1'b0;
   endtask
 
+  // The taps bus shows the register file's tap flops
   task automatic drive_settings();
     cfg.blank_cfg = blank_settings;
     cfg.ntaps_m1  = {TAP_IDX_W'(ntaps_m1[1]), TAP_IDX_W'(ntaps_m1[0])};
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int t = 0; t < MAX_TAPS; t++) begin
+        cfg.taps[b][t] = TAP_W'(taps[b][t]);
+      end
+    end
   endtask
 
-  task automatic write_tap(int bank, int index, int value);
-    cfg.tap_write     = 1'b1;
-    cfg.tap_bank      = bank[0];
-    cfg.tap_index     = TAP_IDX_W'(index);
-    cfg.tap_value     = TAP_W'(value);
-    taps[bank][index] = value;
+  // A tap word write as the register file takes it, up to four taps at once
+  task automatic write_tap_word(int bank, int word, logic [3:0] strobe);
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) begin
+        taps[bank][4*word+b] = random_tap();
+      end
+    end
   endtask
 
   function automatic int random_tap();
@@ -443,18 +449,20 @@ module tb_frontend;
     DRAIN
   } phase_e;
 
-  phase_e      phase;
-  longint      next_strobe;
-  longint      phase_until;
-  int          tap_cursor;
-  int          job_bank;
-  pa_festart_t job_cfg;
-  int          reset_job;
-  int          reset_left;
-  bit          pause_strobes;
-  bit          align_start;
-  bit          burst;
-  int          burst_left;
+  phase_e            phase;
+  longint            next_strobe;
+  longint            phase_until;
+  int                tap_cursor;
+  int                tap_word;
+  logic        [3:0] tap_strobe;
+  int                job_bank;
+  pa_festart_t       job_cfg;
+  int                reset_job;
+  int                reset_left;
+  bit                pause_strobes;
+  bit                align_start;
+  bit                burst;
+  int                burst_left;
 
   task automatic plan_job();
     job_bank            = $urandom_range(0, 1);
@@ -503,8 +511,8 @@ module tb_frontend;
         phase      = WRITE_TAPS;
       end
       WRITE_TAPS: begin
-        write_tap(job_bank, tap_cursor, random_tap());
-        tap_cursor++;
+        write_tap_word(job_bank, tap_cursor / 4, 4'hF);
+        tap_cursor += 4;
         if (tap_cursor == MAX_TAPS) begin
           phase       = SETTLE;
           phase_until = cycle + longint'($urandom_range(1, 40));
@@ -523,7 +531,9 @@ module tb_frontend;
       RUN: begin
         // The other bank may be rewritten while a job runs.
         if ($urandom_range(0, 99) < 2) begin
-          write_tap(1 - job_bank, $urandom_range(0, MAX_TAPS - 1), random_tap());
+          tap_word   = $urandom_range(0, MAX_TAPS / 4 - 1);
+          tap_strobe = 4'($urandom_range(1, 15));
+          write_tap_word(1 - job_bank, tap_word, tap_strobe);
         end
         if (!job_running) begin
           phase = DRAIN;
@@ -610,9 +620,6 @@ module tb_frontend;
     reset_job       = $urandom_range(JOBS / 4, (3 * JOBS) / 4);
     reset_left      = 0;
     sched.start_cfg = '0;
-    cfg.tap_bank    = 1'b0;
-    cfg.tap_index   = '0;
-    cfg.tap_value   = '0;
     adc_i           = '0;
     adc_q           = '0;
     drive_idle();
