@@ -586,12 +586,13 @@ Item                                   Figure
 Resampled rate                         at most one sample every 19.6 cycles
 FIR                                    32 taps in 16 cycles per output
 Filter                                 16 cycles per sample, 16 per partial dump
-FFT                                    16,384 cycles per interval, whatever P
+FFT                                    about 16,400 cycles per interval, whatever P
 Report                                 within 20,000 cycles of the last selection
 Window load                            about 1,100 cycles
 ====================================== ==========================================
 
-An interval's FFT reads its coherent RAM for 16,384 cycles after its last dump.
+An interval's FFT reads its coherent RAM for about 16,400 cycles after its last
+dump, one read a cycle for the 16,384 points and a few cycles of alignment.
 A dump that arrives while an earlier interval is still being read is dropped,
 and the pass it belongs to reports OVERRUN, with cells that carry no meaning.
 No overrun occurs while every partial lasts at least 17,000 cycles, which holds

@@ -26,6 +26,12 @@ rtl/mf/pa_mf_fifo.sv
 rtl/mf/pa_mf_lane.sv
 rtl/mf/pa_mf_datapath.sv
 rtl/mf/pa_mf.sv
+rtl/fft/pa_fft_bf.sv
+rtl/fft/pa_fft_twiddle.sv
+rtl/fft/pa_fft_sdf.sv
+rtl/fft/pa_fft_reader.sv
+rtl/fft/pa_fft.sv
+rtl/nc/pa_nc.sv
 rtl/top/pa_top.sv
 rtl/ctrl/pa_job_stage.sv
 rtl/ctrl/pa_job_queue.sv

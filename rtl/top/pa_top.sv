@@ -53,7 +53,7 @@ module pa_top
   pa_window_if  window ();
   pa_pass_if    pass ();
   pa_dump_if    dump ();
-  pa_bin_if     bins ();
+  pa_bin_if     spectrum ();
   pa_cell_if    cells ();
   pa_result_if  results ();
 
@@ -141,15 +141,15 @@ module pa_top
   pa_fft u_fft (
       .clk  (clk),
       .rst_n(rst_n),
-      .dump (dump.fft),
-      .bins (bins.fft)
+      .dump    (dump.fft),
+      .spectrum(spectrum.fft)
   );
 
   pa_nc u_nc (
       .clk  (clk),
       .rst_n(rst_n),
-      .bins (bins.nc),
-      .cells(cells.nc)
+      .spectrum(spectrum.nc),
+      .cells   (cells.nc)
   );
 
   pa_peak u_peak (

@@ -1,0 +1,10 @@
+# ============================================================================
+# tests.mk : unit tests of the FFT and non-coherent accumulation
+# ============================================================================
+
+TESTS += fft:basic:1:default
+TESTS += fft:abort:2:default
+TESTS += fft:overrun:3:default
+TESTS += fft:reset:4:default
+TESTS += fft:random:5:default
+TESTS += fft:random:6:default
