@@ -32,6 +32,14 @@ rtl/fft/pa_fft_sdf.sv
 rtl/fft/pa_fft_reader.sv
 rtl/fft/pa_fft.sv
 rtl/nc/pa_nc.sv
+rtl/code/pa_code_window.sv
+rtl/code/pa_code_gen.sv
+rtl/code/pa_code.sv
+rtl/peak/pa_peak_row.sv
+rtl/peak/pa_peak_window.sv
+rtl/peak/pa_peak_sort.sv
+rtl/peak/pa_result_fifo.sv
+rtl/peak/pa_peak.sv
 rtl/top/pa_top.sv
 rtl/ctrl/pa_job_stage.sv
 rtl/ctrl/pa_job_queue.sv

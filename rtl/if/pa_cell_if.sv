@@ -9,12 +9,12 @@
 interface pa_cell_if;
   import pa_pkg::*;
 
-  logic                               desc_valid;
-  pa_desc_t                           desc;
-  logic                               row_valid;
-  logic [HYP_W-1:0]                   row_hyp;
-  logic [NUM_BINS-1:0][CELL_W-1:0]    row_cells;
-  logic                               row_nc_sat;
+  logic                                desc_valid;
+  pa_desc_t                            desc;
+  logic                                row_valid;
+  logic     [   HYP_W-1:0]             row_hyp;
+  logic     [NUM_BINS-1:0][CELL_W-1:0] row_cells;
+  logic                                row_nc_sat;
 
   modport nc(
       output desc_valid,

@@ -9,53 +9,53 @@ module pa_top
     parameter bit BOC_DIRECT_EN = 1'b1,
     parameter bit BLANKING_EN   = 1'b1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // ADC port 0
-    input  logic                       adc0_valid,
-    input  logic signed [SAMPLE_W-1:0] adc0_i,
-    input  logic signed [SAMPLE_W-1:0] adc0_q,
+    input logic                       adc0_valid,
+    input logic signed [SAMPLE_W-1:0] adc0_i,
+    input logic signed [SAMPLE_W-1:0] adc0_q,
 
     // ADC port 1
-    input  logic                       adc1_valid,
-    input  logic signed [SAMPLE_W-1:0] adc1_i,
-    input  logic signed [SAMPLE_W-1:0] adc1_q,
+    input logic                       adc1_valid,
+    input logic signed [SAMPLE_W-1:0] adc1_i,
+    input logic signed [SAMPLE_W-1:0] adc1_q,
 
     // APB4 completer
-    input  logic                       psel,
-    input  logic                       penable,
-    input  logic                       pwrite,
-    input  logic [ADDR_W-1:0]          paddr,
-    input  logic [31:0]                pwdata,
-    input  logic [3:0]                 pstrb,
-    input  logic [2:0]                 pprot,
-    output logic                       pready,
-    output logic [31:0]                prdata,
-    output logic                       pslverr,
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [ADDR_W-1:0] paddr,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    input  logic [       2:0] pprot,
+    output logic              pready,
+    output logic [      31:0] prdata,
+    output logic              pslverr,
 
     // Interrupt
-    output logic                       irq
+    output logic irq
 );
 
   // --------------------------------------------------------------------------
   // Unit interfaces
   // --------------------------------------------------------------------------
-  pa_apb_if     apb ();
-  pa_sched_if   sched0 ();
-  pa_sched_if   sched1 ();
-  pa_fecfg_if   fecfg0 ();
-  pa_fecfg_if   fecfg1 ();
-  pa_sample_if  samples0 ();
-  pa_sample_if  samples1 ();
-  pa_codewr_if  codewr ();
+  pa_apb_if apb ();
+  pa_sched_if sched0 ();
+  pa_sched_if sched1 ();
+  pa_fecfg_if fecfg0 ();
+  pa_fecfg_if fecfg1 ();
+  pa_sample_if samples0 ();
+  pa_sample_if samples1 ();
+  pa_codewr_if codewr ();
   pa_preload_if preload ();
-  pa_window_if  window ();
-  pa_pass_if    pass ();
-  pa_dump_if    dump ();
-  pa_bin_if     spectrum ();
-  pa_cell_if    cells ();
-  pa_result_if  results ();
+  pa_window_if window ();
+  pa_pass_if pass ();
+  pa_dump_if dump ();
+  pa_bin_if spectrum ();
+  pa_cell_if cells ();
+  pa_result_if results ();
 
   // --------------------------------------------------------------------------
   // APB pins
@@ -139,8 +139,8 @@ module pa_top
   // FFT, accumulation and peaks
   // --------------------------------------------------------------------------
   pa_fft u_fft (
-      .clk  (clk),
-      .rst_n(rst_n),
+      .clk     (clk),
+      .rst_n   (rst_n),
       .dump    (dump.fft),
       .spectrum(spectrum.fft)
   );
