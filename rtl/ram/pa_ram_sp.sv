@@ -47,19 +47,23 @@ module pa_ram_sp #(
 
     logic [MACRO_ROWS-1:0][WIDTH-1:0] row_rdata;
     logic [ROW_W-1:0]                 row_select;
-    logic [ROW_W-1:0]                 row_select_q;
 
     if (MACRO_ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] row_select_q;
+
       assign row_select = addr[ADDR_W-1-:ROW_W];
+
+      // Row select of the last read
+      always_ff @(posedge clk) begin
+        if (|enable && !write) begin
+          row_select_q <= row_select;
+        end
+      end
+
+      assign rdata = row_rdata[row_select_q];
     end else begin : g_single_row
       assign row_select = '0;
-    end
-
-    // Row select of the last read
-    always_ff @(posedge clk) begin
-      if (|enable && !write) begin
-        row_select_q <= row_select;
-      end
+      assign rdata      = row_rdata[0];
     end
 
     for (genvar r = 0; r < MACRO_ROWS; r++) begin : g_row
@@ -92,7 +96,6 @@ module pa_ram_sp #(
       end
     end
 
-    assign rdata = row_rdata[row_select_q];
 
   end
 
