@@ -1,0 +1,381 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw_mutants.py : draw the one-line RTL faults of the mutant table
+# ============================================================================
+"""Draw RTL lines with shuf and write the mutant table.
+
+The first draw writes dv/mutants/mutants.tsv. The table is never rewritten:
+a later draw (--add-control, --add-datapath) appends rows with new ids, drawn
+from the candidate lines that the table does not hold yet.
+"""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = Path("dv/mutants/mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+
+# ---- Units and their tests ----
+# Each unit lists its RTL folder, and each file is tested by one unit
+# testbench. The test is that testbench's broad random test, unless the line
+# names something that one of its directed tests aims at.
+UNITS = ["frontend", "code", "mf", "fft", "nc", "peak", "ctrl"]
+
+TESTBENCH_OF_FILE = [
+    (r"^rtl/frontend/", "frontend"),
+    (r"^rtl/code/", "code"),
+    (r"^rtl/mf/", "mf"),
+    (r"^rtl/fft/", "fft"),
+    (r"^rtl/nc/", "fft"),
+    (r"^rtl/peak/", "peak"),
+    (r"^rtl/ctrl/pa_seq", "seq"),
+    (r"^rtl/ctrl/pa_(ctrl_regs|job_stage|job_queue|port_regs)\.sv$", "ctrl_regs"),
+]
+
+DEFAULT_TEST = {
+    "frontend":  "frontend:random:1:default",
+    "code":      "code:random:1:default",
+    "mf":        "mf:random:1:default",
+    "fft":       "fft:random:5:default",
+    "peak":      "peak:random:1:default",
+    "seq":       "seq:random:1:default",
+    "ctrl_regs": "ctrl_regs:all:1:default",
+}
+
+DIRECTED_TEST = {
+    "code": [(r"wrap", "code:wrap:4:default")],
+    "mf":   [(r"saturat|clip", "mf:strong:1:default")],
+    "fft":  [(r"abort", "fft:abort:2:default"),
+             (r"overrun|pending|hazard", "fft:overrun:3:default")],
+    "peak": [(r"abort", "peak:abort:4:default"),
+             (r"tie", "peak:ties:3:default")],
+}
+
+# ---- Operators ----
+# Tried in this order on the code part of a line; the first that applies is
+# the line's fault. A leading nonblocking assignment is never an operator.
+OPERATORS = [
+    ("==",   re.compile(r"(?<![=!<>])==(?!=)"),        "!="),
+    ("!=",   re.compile(r"!=(?!=)"),                   "=="),
+    ("<=",   re.compile(r"(?<![<=!>])<=(?!=)"),        "<"),
+    (">=",   re.compile(r"(?<![>=!<])>=(?!=)"),        ">"),
+    ("<",    re.compile(r"(?<![<])<(?![<=])"),         "<="),
+    (">",    re.compile(r"(?<![>\-=])>(?![>=])"),      ">="),
+    ("&&",   re.compile(r"&&"),                        "||"),
+    ("||",   re.compile(r"\|\|"),                      "&&"),
+    (" + ",  re.compile(r" \+ "),                      " - "),
+    (" - ",  re.compile(r" - "),                       " + "),
+    ("1'b1", re.compile(r"\b1'b1\b"),                  "1'b0"),
+    ("1'b0", re.compile(r"\b1'b0\b"),                  "1'b1"),
+    ("if",   re.compile(r"\bif\s*\("),                 None),
+    ("~",    re.compile(r"~(?![&|^])"),                ""),
+    ("'0",   re.compile(r"(?<![\w'])'0\b"),            "'1"),
+]
+
+NONBLOCKING = re.compile(r"^(\s*(?:[\w']+(?:\s*,\s*[\w']+)*\s*:\s*)?"
+                         r"(?:\{[^}]*\}|[A-Za-z_][\w.]*(?:\s*\[[^\]]*\])*(?:\.[\w]+)*)\s*)<=")
+
+# The width of a size cast, as in (WIDTH + 1)'(value), is not an operand: a
+# fault there changes a width rather than logic.
+CAST_WIDTH = re.compile(r"\((?:[^()]|\([^()]*\))*\)(?=')")
+
+# Lines that are never candidates: declarations (a fault there changes a
+# width or a constant rather than logic), loop headers and generate
+# conditions (fixed at elaboration, by the build), the reset condition
+# (inverting it holds the unit in reset), module headers and port
+# connections. The reset value of a data register (one whose name has no
+# word of CONTROL_WORDS) is not a candidate either: data registers need no
+# reset, so their reset value is free.
+SKIPPED = re.compile(
+    r"^\s*(input|output|inout|logic|wire|reg|bit|int|integer|typedef|parameter|"
+    r"localparam|genvar|module|import|function|task|for|\.\w+\s*\()\b"
+    r"|^\s*(end\s+else\s+|else\s+)?if\s*\(\s*!\s*rst_n\s*\)"
+    r"|^\s*\.\w+\s*\("
+    r"|^\s*\w+\s*\[[^\]]*\]\s+\w+\s*;"
+    r"|^\s*[\w:]+_t\b"
+    r"|^\s*\)?\s*[\w:]+\s+#\("
+    r"|^\s*(end\s+)?(else\s+)?if\s*\(.*\)\s*begin\s*:"
+)
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b")
+BLOCK = re.compile(r"\b(begin|end)\b")
+
+# ---- Classes ----
+# Control: every line of rtl/ctrl, every if or case condition, and every line
+# whose assigned signal (or, without an assignment, any signal) has a word of
+# CONTROL_WORDS in its name. Datapath: the rest, that is arithmetic on
+# samples, sums, cells, phases and code bits.
+CONTROL_WORDS = {
+    "state", "valid", "ready", "count", "counter", "pointer", "ptr", "flag",
+    "flags", "busy", "done", "start", "enable", "en", "req", "request", "ack",
+    "grant", "full", "empty", "last", "first", "final", "abort", "aborted",
+    "pending", "active", "swap", "select", "sel", "wrap", "push", "pop",
+    "write", "read", "wr", "rd", "load", "alloc", "fill", "stop", "idle",
+    "run", "running", "irq", "error", "err", "addr", "address", "slot", "tag",
+    "index", "token", "end", "clear", "shift", "hold", "wait", "stall",
+    "advance", "step", "next", "mode", "reading", "writing", "guard",
+    "discard", "overrun", "sticky", "describe", "describes", "free",
+    "answer", "retune", "due", "hit", "restart", "loading", "loaded",
+    "dispatch",
+}
+
+CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+case)\b")
+ASSIGNED = re.compile(r"^\s*(?:assign\s+)?([A-Za-z_][\w.]*)(?:\s*\[[^\]]*\])*(?:\.[\w]+)*\s*(?:<=|=)(?!=)")
+IDENTIFIER = re.compile(r"\b[A-Za-z_]\w*\b")
+
+
+def fail(message):
+    sys.stderr.write(f"draw_mutants: error: {message}\n")
+    sys.exit(1)
+
+
+def code_part(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def balanced(text, start):
+    """Return the index just past the parenthesis that closes text[start]."""
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index + 1
+    return -1
+
+
+def mutate(code):
+    """Apply the first operator that fits; return (operator, new code)."""
+    match = NONBLOCKING.match(code)
+    head, body = (code[:match.end()], code[match.end():]) if match else ("", code)
+    masked = [range(span.start(), span.end()) for span in CAST_WIDTH.finditer(body)]
+    for name, pattern, replacement in OPERATORS:
+        found = next((match for match in pattern.finditer(body)
+                      if not any(match.start() in span for span in masked)), None)
+        if not found:
+            continue
+        if name == "if":
+            opening = body.index("(", found.start())
+            closing = balanced(body, opening)
+            if closing < 0:
+                continue
+            condition = body[opening + 1:closing - 1]
+            new_body = body[:opening] + "(!(" + condition + "))" + body[closing:]
+        else:
+            new_body = body[:found.start()] + replacement + body[found.end():]
+        return name, head + new_body
+    return None, None
+
+
+def classify(path, code, by_folder=True):
+    if (by_folder and path.startswith("rtl/ctrl/")) or CONDITION.match(code):
+        return "control"
+    assigned = ASSIGNED.match(code)
+    names = [assigned.group(1)] if assigned else IDENTIFIER.findall(code)
+    for name in names:
+        words = set(re.split(r"[_.]", name.lower()))
+        if words & CONTROL_WORDS:
+            return "control"
+    return "datapath"
+
+
+def testbench_of(path):
+    for pattern, testbench in TESTBENCH_OF_FILE:
+        if re.search(pattern, path):
+            return testbench
+    return None
+
+
+def test_of(path, code, listed):
+    testbench = testbench_of(path)
+    test = DEFAULT_TEST[testbench]
+    for pattern, directed in DIRECTED_TEST.get(testbench, []):
+        if re.search(pattern, code, re.IGNORECASE):
+            test = directed
+            break
+    if test not in listed:
+        fail(f"test {test} for {path} is not listed in dv/unit/{testbench}/tests.mk")
+    return test
+
+
+def listed_tests():
+    listed = set()
+    for tests_mk in sorted((ROOT / "dv/unit").glob("*/tests.mk")):
+        for line in tests_mk.read_text().splitlines():
+            found = re.match(r"^\s*TESTS\s*\+=\s*(\S+)", line)
+            if found:
+                listed.add(found.group(1))
+    return listed
+
+
+def candidates(listed):
+    """Every mutable line of the units, in unit, file and line order."""
+    lines = []
+    for unit in UNITS:
+        for source in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            path = source.relative_to(ROOT).as_posix()
+            if testbench_of(path) is None:
+                continue
+            reset_depth = 0
+            for number, text in enumerate(source.read_text().splitlines(), start=1):
+                code = code_part(text)
+                stripped = text.strip()
+                in_reset = reset_depth > 0
+                if reset_depth:
+                    for block in BLOCK.findall(code):
+                        reset_depth += 1 if block == "begin" else -1
+                        if reset_depth == 0:
+                            break
+                if RESET_BRANCH.search(code):
+                    reset_depth = 1
+                if not code.strip() or SKIPPED.search(code) or "\t" in text:
+                    continue
+                operator, new_code = mutate(code)
+                if operator is None:
+                    continue
+                if in_reset and classify(path, code, by_folder=False) == "datapath":
+                    continue
+                comment = text[len(code):] if len(text) > len(code) else ""
+                new_text = (new_code + comment).strip()
+                lines.append({
+                    "unit": unit,
+                    "file": path,
+                    "line": number,
+                    "class": classify(path, code),
+                    "old": stripped,
+                    "new": new_text,
+                    "test": test_of(path, code, listed),
+                })
+    return lines
+
+
+def apportion(counts, seats, order, minimum_of):
+    """Seats per unit: a floor of one (two for a unit with one class only),
+    then the rest by the highest-averages rule on the candidate counts."""
+    given = {}
+    for unit in order:
+        if counts.get(unit, 0):
+            given[unit] = min(counts[unit], minimum_of[unit])
+    left = seats - sum(given.values())
+    if left < 0:
+        fail(f"{seats} seats cannot give every unit its minimum")
+    for _ in range(left):
+        best = None
+        for unit in order:
+            if unit not in given or given[unit] >= counts[unit]:
+                continue
+            average = counts[unit] / (given[unit] + 1)
+            if best is None or average > best[0]:
+                best = (average, unit)
+        if best is None:
+            fail("too few candidate lines for the draw")
+        given[best[1]] += 1
+    return given
+
+
+def shuf(items, count, source):
+    """Draw count items with coreutils shuf and a fixed random source."""
+    if count == 0:
+        return []
+    result = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {source})"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def read_table(path):
+    rows = []
+    with path.open() as table:
+        header = table.readline().rstrip("\n").split("\t")
+        if header != COLUMNS:
+            fail(f"{path} does not start with the header {' '.join(COLUMNS)}")
+        for line in table:
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != len(COLUMNS):
+                fail(f"{path}: malformed row: {line.strip()}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--control", type=int, default=15, help="control lines of the first draw")
+    parser.add_argument("--datapath", type=int, default=15, help="datapath lines of the first draw")
+    parser.add_argument("--add-control", type=int, default=0, help="control lines added to the table")
+    parser.add_argument("--add-datapath", type=int, default=0, help="datapath lines added to the table")
+    parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    arguments = parser.parse_args()
+
+    listed = listed_tests()
+    pool = candidates(listed)
+    if arguments.list:
+        for row in pool:
+            print("\t".join(str(row[column]) for column in COLUMNS[1:]))
+        return
+
+    table = ROOT / TABLE
+    adding = arguments.add_control or arguments.add_datapath
+    existing = []
+    if table.exists():
+        if not adding:
+            fail(f"{TABLE} exists; a later draw only adds rows (--add-control, --add-datapath)")
+        existing = read_table(table)
+    elif adding:
+        fail(f"{TABLE} does not exist; make the first draw first")
+
+    # ---- Pool without the lines already drawn ----
+    taken = {(row["file"], int(row["line"])) for row in existing}
+    pool = [row for row in pool if (row["file"], row["line"]) not in taken]
+    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    source = "pasilla" if not existing else f"pasilla-{next_id}"
+    wanted = {"control": arguments.add_control if adding else arguments.control,
+              "datapath": arguments.add_datapath if adding else arguments.datapath}
+
+    # ---- Seats per unit and class ----
+    counts = {kind: {} for kind in wanted}
+    for row in pool:
+        counts[row["class"]][row["unit"]] = counts[row["class"]].get(row["unit"], 0) + 1
+    minimum_of = {}
+    for unit in UNITS:
+        classes = [kind for kind in wanted if counts[kind].get(unit)]
+        minimum_of[unit] = 0 if adding else (1 if len(classes) > 1 else 2)
+    seats = {kind: apportion(counts[kind], wanted[kind], UNITS, minimum_of) if wanted[kind] else {}
+             for kind in wanted}
+
+    # ---- Draw ----
+    drawn = []
+    for unit in UNITS:
+        for kind in ("control", "datapath"):
+            rows = [row for row in pool if row["unit"] == unit and row["class"] == kind]
+            keys = [f"{row['file']}:{row['line']}" for row in rows]
+            chosen = set(shuf(keys, seats[kind].get(unit, 0), source))
+            drawn += [row for row, key in zip(rows, keys) if key in chosen]
+
+    # ---- Table ----
+    new_rows = []
+    for offset, row in enumerate(drawn):
+        row = dict(row, id=f"M{next_id + offset:02d}")
+        new_rows.append(row)
+    table.parent.mkdir(parents=True, exist_ok=True)
+    with table.open("a") as out:
+        if not existing:
+            out.write("\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            out.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+    summary = {}
+    for row in new_rows:
+        summary.setdefault(row["unit"], {"control": 0, "datapath": 0})[row["class"]] += 1
+    for unit in UNITS:
+        if unit in summary:
+            print(f"{unit:9s} control {summary[unit]['control']:2d}  datapath {summary[unit]['datapath']:2d}")
+    print(f"{len(new_rows)} rows added to {TABLE}")
+
+
+if __name__ == "__main__":
+    main()
