@@ -1,0 +1,447 @@
+// ============================================================================
+// pa_fft_reader_formal.sv : coherent RAM guard and descriptor FIFO proofs
+// ============================================================================
+
+module pa_fft_reader_formal
+  import pa_pkg::*;
+#(
+    parameter bit CHECK_ORDER = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Dumps
+    input logic                      row_valid,
+    input logic     [    PART_W-1:0] row_part,
+    input logic     [    FOLD_W-1:0] row_fold,
+    input logic     [DUMP_ROW_W-1:0] row_data,
+    input logic                      desc_valid,
+    input pa_desc_t                  desc,
+
+    // Coherent RAM read data
+    input logic [DUMP_ROW_W-1:0] read_data,
+
+    // Tracked descriptor
+    input logic pick
+);
+
+  localparam int ROW_ADDR_W = PART_W + FOLD_W;
+  localparam int RAM_SLICES = 4;
+  localparam int FIFO_PTR_W = $clog2(DESC_FIFO_DEPTH);
+  localparam int COUNT_W = FIFO_PTR_W + 1;
+  localparam int RELEASE_DELAY = 20;
+
+  // Slot kinds of the reader
+  localparam logic [1:0] SLOT_IDLE = 2'd0;
+  localparam logic [1:0] SLOT_DESC = 2'd1;
+  localparam logic [1:0] SLOT_HYP = 2'd2;
+  localparam logic [1:0] SLOT_UNUSED = 2'd3;
+
+  // Distance from b to a around the FIFO
+  function automatic logic [COUNT_W-1:0] distance(input logic [FIFO_PTR_W-1:0] a,
+                                                  input logic [FIFO_PTR_W-1:0] b);
+    logic [FIFO_PTR_W-1:0] difference;
+    difference = a - b;
+    return {1'b0, difference};
+  endfunction
+
+  // ---- Reader ----
+  pa_dump_if dump ();
+
+  assign dump.row_valid  = row_valid;
+  assign dump.row_part   = row_part;
+  assign dump.row_fold   = row_fold;
+  assign dump.row_data   = row_data;
+  assign dump.desc_valid = desc_valid;
+  assign dump.desc       = desc;
+
+  logic                         write_request;
+  logic        [ROW_ADDR_W-1:0] write_addr;
+  logic        [DUMP_ROW_W-1:0] write_data;
+  logic                         read_request;
+  logic        [ROW_ADDR_W-1:0] read_addr;
+  logic        [RAM_SLICES-1:0] read_slice;
+  logic                         point_valid;
+  logic                         point_marker;
+  logic        [     BIN_W-1:0] point_position;
+  logic signed [    DUMP_W-1:0] point_re;
+  logic signed [    DUMP_W-1:0] point_im;
+  logic                         release_desc;
+  pa_desc_t                     released_desc;
+
+  pa_fft_reader u_reader (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dump          (dump),
+      .write_request (write_request),
+      .write_addr    (write_addr),
+      .write_data    (write_data),
+      .read_request  (read_request),
+      .read_addr     (read_addr),
+      .read_slice    (read_slice),
+      .read_data     (read_data),
+      .point_valid   (point_valid),
+      .point_marker  (point_marker),
+      .point_position(point_position),
+      .point_re      (point_re),
+      .point_im      (point_im),
+      .release_desc  (release_desc),
+      .released_desc (released_desc)
+  );
+
+  // ---- Release after the core ----
+  // The descriptor leaves when its marker comes out of the FFT core, 20
+  // cycles after the reader sends it, as in pa_fft.
+  logic [RELEASE_DELAY-1:0] marker_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_line <= '0;
+    end else begin
+      marker_line <= {marker_line[RELEASE_DELAY-2:0], point_marker};
+    end
+  end
+
+  assign release_desc = marker_line[RELEASE_DELAY-1];
+
+  // ---- Reset in the first cycle ----
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) assume (!rst_n);
+  end
+
+  // ---- Filter obligations ----
+  // A descriptor follows the last row of its interval and never shares a
+  // cycle with a row, and P lies within the specification's range. The
+  // reader has no back-pressure, so the filter must also keep to eight
+  // held descriptors. That limit is assumed here, not proved.
+  logic [COUNT_W-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + COUNT_W'(desc_valid) - COUNT_W'(release_desc);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(row_valid && desc_valid));
+      if (desc_valid) begin
+        assume (desc.cfg.npart >= NPART_W'(MIN_PARTIALS));
+        assume (desc.cfg.npart <= NPART_W'(MAX_PARTIALS));
+        assume (held < COUNT_W'(DESC_FIFO_DEPTH) || release_desc);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference of the intervals
+  // --------------------------------------------------------------------------
+  // Descriptors queue in arrival order. Each one is taken up when its marker
+  // leaves the reader. A taken interval that is not aborted owes 1,024 x P
+  // reads, word (p, h) at row 16 p + h / 64 and slice h / 16 mod 4, with h
+  // the outer count. An interval owes reads from its descriptor until its
+  // last read.
+  logic                  queue_aborted [DESC_FIFO_DEPTH];
+  logic [   NPART_W-1:0] queue_npart   [DESC_FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] queue_tail;
+  logic [FIFO_PTR_W-1:0] queue_head;
+  logic [   COUNT_W-1:0] queued;
+  logic [   COUNT_W-1:0] waiting;
+  logic                  current_owing;
+  logic [   NPART_W-1:0] current_npart;
+  logic [   NPART_W-1:0] expected_part;
+  logic [     HYP_W-1:0] expected_hyp;
+  logic [     COUNT_W:0] owing;
+  logic                  last_read;
+
+  always_comb begin
+    waiting = '0;
+    for (int i = 0; i < DESC_FIFO_DEPTH; i++) begin
+      if (distance(FIFO_PTR_W'(i), queue_head) < queued && !queue_aborted[i]) begin
+        waiting = waiting + 1'b1;
+      end
+    end
+  end
+
+  assign owing = (COUNT_W + 1)'(waiting) + (COUNT_W + 1)'(current_owing);
+  assign last_read = read_request && expected_hyp == HYP_W'(NUM_HYP - 1)
+                     && expected_part == current_npart - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (desc_valid) begin
+      queue_aborted[queue_tail] <= desc.rec.aborted;
+      queue_npart[queue_tail]   <= desc.cfg.npart;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_tail    <= '0;
+      queue_head    <= '0;
+      queued        <= '0;
+      current_owing <= 1'b0;
+      current_npart <= '0;
+      expected_part <= '0;
+      expected_hyp  <= '0;
+    end else begin
+      if (desc_valid) begin
+        queue_tail <= queue_tail + 1'b1;
+      end
+      if (point_marker) begin
+        queue_head    <= queue_head + 1'b1;
+        current_owing <= !queue_aborted[queue_head];
+        current_npart <= queue_npart[queue_head];
+        expected_part <= '0;
+        expected_hyp  <= '0;
+      end else if (read_request) begin
+        if (expected_part == current_npart - 1'b1) begin
+          expected_part <= '0;
+          expected_hyp  <= expected_hyp + 1'b1;
+        end else begin
+          expected_part <= expected_part + 1'b1;
+        end
+        if (last_read) begin
+          current_owing <= 1'b0;
+        end
+      end
+      queued <= queued + COUNT_W'(desc_valid) - COUNT_W'(point_marker);
+    end
+  end
+
+  // ---- Rows ----
+  logic                  row_valid_q;
+  logic [ROW_ADDR_W-1:0] row_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= row_valid;
+    end
+    row_addr_q <= {row_part, row_fold};
+  end
+
+  // --------------------------------------------------------------------------
+  // Guard and read order
+  // --------------------------------------------------------------------------
+  // No row reaches the RAM while an interval owes reads, and the reads of an
+  // owed interval follow its word order to the last word. The lane within a
+  // slice is not seen at the ports, so a word is checked to its row and
+  // slice.
+  always_comb begin
+    if (rst_n) begin
+      if (write_request) begin
+        assert (owing == '0);
+        assert (row_valid_q);
+        assert (write_addr == row_addr_q);
+      end
+      if (read_request) begin
+        assert (current_owing && !point_marker);
+        assert (read_addr == {expected_part[PART_W-1:0], expected_hyp[HYP_W-1-:FOLD_W]});
+        assert (read_slice == RAM_SLICES'(1) << expected_hyp[LANE_W-1-:2]);
+      end
+      if (point_marker) begin
+        assert (queued != '0);
+        assert (!current_owing);
+      end
+      assert (queued <= COUNT_W'(DESC_FIFO_DEPTH));
+      if (release_desc) assert (held != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Induction helpers
+  // --------------------------------------------------------------------------
+  // These tie the reader's slots to the reference. The marker of a
+  // dispatched descriptor is in flight during the first four cycles of its
+  // slot.
+  logic                  slot_desc;
+  logic                  slot_hyp;
+  logic                  in_flight;
+  logic                  tail_read;
+  logic [   NPART_W-1:0] reader_npart;
+  logic [     BIN_W-1:0] phase;
+  logic [     HYP_W-1:0] hyp;
+  logic [   COUNT_W-1:0] reader_pending;
+  logic [FIFO_PTR_W-1:0] reader_dispatch;
+  logic [FIFO_PTR_W-1:0] reader_push;
+  logic [FIFO_PTR_W-1:0] reader_release;
+
+  assign slot_desc       = (u_reader.slot_kind == SLOT_DESC);
+  assign slot_hyp        = (u_reader.slot_kind == SLOT_HYP);
+  assign phase           = u_reader.phase;
+  assign hyp             = u_reader.hyp;
+  assign reader_npart    = u_reader.npart;
+  assign reader_pending  = u_reader.pending_count;
+  assign reader_dispatch = u_reader.dispatch_ptr;
+  assign reader_push     = u_reader.push_ptr;
+  assign reader_release  = u_reader.release_ptr;
+  assign in_flight       = slot_desc && phase <= 4'd3;
+  assign tail_read       = read_request && !slot_hyp;
+
+  logic [COUNT_W-1:0] reader_waiting;
+
+  always_comb begin
+    reader_waiting = '0;
+    for (int i = 0; i < DESC_FIFO_DEPTH; i++) begin
+      if (distance(
+              FIFO_PTR_W'(i), reader_dispatch
+          ) < u_reader.queued_count && !u_reader.desc_fifo[i].rec.aborted) begin
+        reader_waiting = reader_waiting + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Pointers and counts
+      assert (u_reader.slot_kind != SLOT_UNUSED);
+      assert (reader_push == queue_tail);
+      assert (held <= COUNT_W'(DESC_FIFO_DEPTH));
+      assert (distance(
+          reader_push, reader_release
+      ) == held || (held == COUNT_W'(DESC_FIFO_DEPTH) && reader_push == reader_release));
+      assert (distance(
+          queue_tail, queue_head
+      ) == queued || (queued == COUNT_W'(DESC_FIFO_DEPTH) && queue_tail == queue_head));
+      assert (8'(u_reader.queued_count) + 8'(in_flight) == 8'(queued));
+      assert (reader_dispatch == queue_head + FIFO_PTR_W'(in_flight));
+      assert (reader_pending == reader_waiting);
+      assert (8'(held) == 8'(queued) + 8'($countones(marker_line)));
+      assert (u_reader.request_marker == (slot_desc && phase == 4'd1));
+      assert (u_reader.data_marker == (slot_desc && phase == 4'd2));
+      assert (point_marker == (slot_desc && phase == 4'd3));
+      // The descriptor being dispatched
+      if (in_flight) begin
+        assert (reader_npart == queue_npart[queue_head]);
+        assert (u_reader.slot_aborted == queue_aborted[queue_head]);
+      end
+
+      // Reads against the reference position
+      if (current_owing) begin
+        assert (current_npart >= NPART_W'(MIN_PARTIALS) && current_npart <= NPART_W'(MAX_PARTIALS));
+        assert (expected_part < current_npart);
+      end
+      if (read_request) assert (slot_hyp || phase == 4'd0);
+      if (tail_read) begin
+        assert (current_owing);
+        assert (expected_hyp == HYP_W'(NUM_HYP - 1));
+        assert (expected_part == NPART_W'(MAX_PARTIALS - 1));
+        assert (current_npart == NPART_W'(MAX_PARTIALS));
+      end
+      if (slot_desc && !in_flight) begin
+        assert (current_owing == !u_reader.slot_aborted);
+        assert (current_npart == reader_npart);
+        assert (expected_part == '0 && expected_hyp == '0);
+      end
+      if (slot_desc && in_flight && !tail_read) assert (!current_owing);
+      if (u_reader.slot_kind == SLOT_IDLE && !tail_read) assert (!current_owing);
+      if (slot_hyp) begin
+        assert (current_npart == reader_npart);
+        assert (reader_npart >= NPART_W'(MIN_PARTIALS) && reader_npart <= NPART_W'(MAX_PARTIALS));
+        assert (current_owing == !(hyp == HYP_W'(NUM_HYP - 1) && NPART_W'(phase) > reader_npart));
+        if (read_request && phase != '0) begin
+          assert (expected_hyp == hyp && expected_part == NPART_W'(phase) - 1'b1);
+        end
+        if (read_request && phase == '0) begin
+          assert (hyp != '0 && reader_npart == NPART_W'(MAX_PARTIALS));
+          assert (expected_hyp == hyp - 1'b1 && expected_part == NPART_W'(MAX_PARTIALS - 1));
+        end
+        if (!read_request) begin
+          assert (phase == '0 || NPART_W'(phase) > reader_npart);
+          if (phase == '0) assert (expected_hyp == hyp && expected_part == '0);
+          if (phase != '0 && hyp != HYP_W'(NUM_HYP - 1)) begin
+            assert (expected_hyp == hyp + 1'b1 && expected_part == '0);
+          end
+        end
+      end
+      if (u_reader.guard_open) assert (owing == (COUNT_W + 1)'(tail_read));
+    end
+  end
+
+  for (genvar i = 0; i < DESC_FIFO_DEPTH; i++) begin : g_entry
+    always_comb begin
+      if (rst_n && distance(FIFO_PTR_W'(i), queue_head) < queued) begin
+        assert (u_reader.desc_fifo[i].rec.aborted == queue_aborted[i]);
+        assert (u_reader.desc_fifo[i].cfg.npart == queue_npart[i]);
+        assert (queue_npart[i] >= NPART_W'(MIN_PARTIALS) && queue_npart[i] <= NPART_W'(MAX_PARTIALS));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor order
+  // --------------------------------------------------------------------------
+  // One descriptor, chosen freely, is followed until its release. It must
+  // leave after exactly the descriptors held before it, unchanged but for
+  // OVERRUN, which is set when a row was dropped since the previous
+  // descriptor. A row is seen as dropped when no write follows it.
+  if (CHECK_ORDER) begin : g_order
+    logic                   drop_seen;
+    logic                   drop_sticky;
+    pa_desc_t               expected_desc;
+    logic                   tracked;
+    logic     [COUNT_W-1:0] ahead;
+    pa_desc_t               tracked_desc;
+
+    assign drop_seen = row_valid_q && !write_request;
+
+    always_comb begin
+      expected_desc               = desc;
+      expected_desc.flags.overrun = desc.flags.overrun || drop_sticky || drop_seen;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        drop_sticky <= 1'b0;
+      end else if (desc_valid) begin
+        drop_sticky <= 1'b0;
+      end else if (drop_seen) begin
+        drop_sticky <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        tracked <= 1'b0;
+        ahead   <= '0;
+      end else if (tracked) begin
+        if (release_desc && ahead == '0) begin
+          tracked <= 1'b0;
+        end else if (release_desc) begin
+          ahead <= ahead - 1'b1;
+        end
+      end else if (desc_valid && pick) begin
+        tracked      <= 1'b1;
+        ahead        <= held - COUNT_W'(release_desc);
+        tracked_desc <= expected_desc;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (tracked) assert (ahead < held);
+        if (tracked && ahead == '0 && release_desc) assert (released_desc == tracked_desc);
+      end
+    end
+
+    // Induction helpers
+    always_comb begin
+      if (rst_n) begin
+        assert (u_reader.overrun_sticky == (drop_sticky || drop_seen));
+        if (tracked) begin
+          assert (u_reader.desc_fifo[reader_release+FIFO_PTR_W'(ahead)] == tracked_desc);
+        end
+      end
+    end
+  end
+
+endmodule
