@@ -61,7 +61,7 @@ require_files = for file in $(1); do \
                   test -f $$file || { echo "error: $$file is missing" >&2; exit 1; }; \
                 done
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr equivalence coverage formal mutants print-tools clean FORCE
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr equivalence coverage formal mutants print-tools print-tests clean FORCE
 
 all: lint test elab
 
@@ -102,10 +102,11 @@ elab:
 # Test lists add entries with TESTS += ... in the fragments below.
 TESTS ?=
 -include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk))
+-include dv/targets.mk
 
 TEST_DIR     := $(BUILD_DIR)/test
 TEST_TIMEOUT ?= 3600
-PASS_LINE    ?= TEST PASSED
+PASS_PATTERN ?= ^TEST( [^ ]+)? PASSED
 
 # Parameters that a testbench takes from the build, and the module whose
 # state starts random.
@@ -124,7 +125,7 @@ $(TEST_DIR)/$(call test_name,$(1))/status: FORCE
 	@mkdir -p $$(@D)
 	@$$(call require_files,$(call tb_list,$(call test_field,$(1),1)))
 	@if timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,$(call test_field,$(1),1)),tb_$(call test_field,$(1),1),$(call test_field,$(1),2),$(call test_field,$(1),3),$(call tb_params,$(call test_field,$(1),1),$(call test_field,$(1),4)),$(TB_DUT_$(call test_field,$(1),1))) \
-	    > $$(@D)/sim.log 2>&1 && grep -q '$(PASS_LINE)' $$(@D)/sim.log; then \
+	    > $$(@D)/sim.log 2>&1 && grep -Eq '$(PASS_PATTERN)' $$(@D)/sim.log; then \
 	  echo pass > $$@; else echo fail > $$@; fi
 	@echo "$$$$(cat $$@)  $(1)"
 endef
@@ -195,6 +196,10 @@ coverage formal mutants:
 # Programs that lint, test and elab need, for the CI set-up.
 print-tools:
 	@echo $(sort $(VERILATOR) $(SLANG) $(SIM_TOOLS) $(ELAB_TOOLS))
+
+# Each listed test, one a line, with the parameters its testbench takes.
+print-tests:
+	@$(foreach entry,$(TESTS),echo $(entry) $(call tb_params,$(call test_field,$(entry),1),$(call test_field,$(entry),4));)
 
 clean:
 	rm -rf $(BUILD_DIR)
