@@ -19,7 +19,7 @@ PNR_TOOLS   := $(SYNTHESIS) $(ROUTER) $(EQUIVALENCE)
 # $(call sim_command,FILE_LIST,TOP,TEST,SEED,PARAMETERS,DUT)
 # A DUT module name starts that module's registers and memories from random
 # values drawn from the seed.
-sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) \
+sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) +SEED=$(4) \
               $(addprefix -G,$(5)) \
               $(if $(6),--two-state=random:$(4) --two-state-module $(6))
 
