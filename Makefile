@@ -106,6 +106,8 @@ TESTS ?=
 
 TEST_DIR     := $(BUILD_DIR)/test
 TEST_TIMEOUT ?= 3600
+# A run that writes more log than this is cut off and fails.
+TEST_LOG_BYTES ?= 20000000
 PASS_PATTERN ?= ^TEST( [^ ]+)? PASSED
 
 # Parameters that a testbench takes from the build, and the module whose
@@ -125,7 +127,7 @@ $(TEST_DIR)/$(call test_name,$(1))/status: FORCE
 	@mkdir -p $$(@D)
 	@$$(call require_files,$(call tb_list,$(call test_field,$(1),1)))
 	@if timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,$(call test_field,$(1),1)),tb_$(call test_field,$(1),1),$(call test_field,$(1),2),$(call test_field,$(1),3),$(call tb_params,$(call test_field,$(1),1),$(call test_field,$(1),4)),$(TB_DUT_$(call test_field,$(1),1))) \
-	    > $$(@D)/sim.log 2>&1 && grep -Eq '$(PASS_PATTERN)' $$(@D)/sim.log; then \
+	    2>&1 | head -c $(TEST_LOG_BYTES) > $$(@D)/sim.log && grep -Eq '$(PASS_PATTERN)' $$(@D)/sim.log; then \
 	  echo pass > $$@; else echo fail > $$@; fi
 	@echo "$$$$(cat $$@)  $(1)"
 endef
