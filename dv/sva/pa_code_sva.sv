@@ -24,7 +24,6 @@ module pa_code_sva
     input logic       active,
     input logic [1:0] gen_restart,
     input logic [1:0] gen_running,
-    input logic [1:0] gen_step,
     input logic [1:0] gen_ready,
     input logic [1:0] gen_buffer,
     input logic [1:0] gen_request,
@@ -86,10 +85,11 @@ module pa_code_sva
   // --------------------------------------------------------------------------
   // Host writes against generator reads
   // --------------------------------------------------------------------------
-  // A write may hit the active generator's buffer once its job is over, so
-  // that generator is only marked stale, and any later fetch or step of it is
-  // the fault. The standby buffer is named by a pending preload and must never
-  // be written, unless a new request moves the standby away in that cycle.
+  // A buffer is free to write once no queued or busy job names it, which can
+  // leave a generator loading from it, for example the standby one after its
+  // job was flushed. The generator is then marked stale, and the fault is a
+  // stale window or bit reaching the filter: a swap of a stale standby, or an
+  // advance of a stale active generator. Host writes win the RAM port.
   logic [1:0] stale_q;
 
   always_ff @(posedge clk) begin
@@ -110,20 +110,15 @@ module pa_code_sva
   assert property (write && request |-> write_buffer != cfg.code_buf)
   else $error("host write to the buffer of a preload request");
 
-  a_write_not_standby :
-  assert property (write && gen_running[standby] && !gen_restart[standby] |->
-      write_buffer != gen_buffer[standby])
-  else $error("host write to the buffer of the standby generator");
+  a_no_stale_swap :
+  assert property (swap |-> !stale_q[standby])
+  else $error("standby window swapped in after a write to its buffer");
+
+  a_no_stale_advance :
+  assert property (advance |-> !stale_q[active])
+  else $error("active window advanced after a write to its buffer");
 
   for (genvar g = 0; g < 2; g++) begin : g_gen
-    a_no_stale_step :
-    assert property (gen_step[g] && gen_running[g] |-> !stale_q[g])
-    else $error("generator %0d steps on a buffer written since its start", g);
-
-    a_no_stale_fetch :
-    assert property (gen_grant[g] |-> !stale_q[g])
-    else $error("generator %0d fetches from a buffer written since its start", g);
-
     a_grant_requested :
     assert property (gen_grant[g] |-> gen_request[g])
     else $error("grant without a request");
@@ -160,7 +155,6 @@ bind pa_code pa_code_sva #(
     .active      (active_q),
     .gen_restart (gen_restart),
     .gen_running ({g_pair[1].u_gen.running_q, g_pair[0].u_gen.running_q}),
-    .gen_step    (gen_step),
     .gen_ready   (gen_ready),
     .gen_buffer  (gen_buffer),
     .gen_request (gen_request),

@@ -1,0 +1,195 @@
+==============================
+Pasilla-ACQ test plan
+==============================
+
+1 Testbench
+===========
+
+The top-level testbench drives ``pa_top`` through its pins only and checks
+everything that the interface specification makes visible there. Its expected
+values come from a transaction-level reference model written from the
+specification alone. One monitor looks inside the design, at the interface that
+carries the final cells of a pass into the peak search, so that all 16,384 cells
+of every pass are compared and not only the four peaks of the report.
+
+The parts of the testbench are given in the following table.
+
+======================= ===================== ==================================================
+Part                    File                  Function
+======================= ===================== ==================================================
+Top level               tb_top.sv             Clock, reset, ADC drivers, watchdog, test selection
+Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host drives
+APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
+Tests                   pa_tb_tests.svh       One task per test, with shared helpers
+Utilities               pa_tb_util.svh        Error log, random numbers, sample streams, blanking
+Codes                   pa_tb_codes.svh       GPS C/A, random and tiered codes
+Plant                   pa_tb_plant.svh       Satellites, noise, quantizer, interference bursts
+Job                     pa_tb_job.svh         Job fields, register words, decoded reports
+Reference model         pa_tb_model.svh       Front end, schedule, filter, FFT, accumulation, peaks
+Monitor and scoreboard  pa_tb_scoreboard.svh  Cell capture, report and cell comparison
+Model self-check        pa_tb_selfcheck.svh   Checks of the model that need no design
+======================= ===================== ==================================================
+
+1.1 Stimulus
+------------
+
+Each port is driven with one strobe every fifth cycle. The plant sums the
+satellites of a port (a spreading code, a chip rate with its code Doppler, a
+carrier Doppler, a power given as C/N0 in dB-Hz, and an optional sine-phased
+BOC(1,1) subcarrier), complex Gaussian noise of unit variance per component and
+pulsed interference bursts (start, length, amplitude). The sum is quantized to
+4 bits with a fixed step of 0.4, so that noise spans about 2.5 LSB, as a
+receiver's AGC would hold it. The plant can keep the unquantized samples and
+write any range of them to a text file for the floating-point model.
+
+Every strobe that the design counts is recorded with its input index ``k`` and
+its cycle. The model works only from these recorded samples.
+
+1.2 Reference model
+-------------------
+
+The model replays a job from its own time base. The START of a job's pass 0 is
+the index of its first selection, and with the resampler phase starting at
+0x8000_0000 and the code word ``W_0`` of pass 0 the first selected group is
+``m1 = ceil(2^31 / W_0) - 1``. The job's first input sample is therefore
+``START - (m1 + 1) 2^PRESUM + 1``. From there the model runs the blanking,
+carrier wipe-off, pre-sum, resampler and FIR of section 3 sample by sample,
+with the word changes of section 3.8 at interval ends. A later pass is replayed
+from the START of its report, which must be a selection of the job at an
+interval boundary after the end of the pass before. The model then forms the
+filter sums with saturation, the dumps, the FFT with the exact stage list and
+twiddle rounding of section 3.11, the magnitudes and accumulation of section
+3.12, and the peaks and noise of section 3.13.
+
+1.3 Checks made in every test
+-----------------------------
+
+Every report read from the result FIFO is compared field by field with the
+model: TAG, SEQ, PORT, PASS, LAST, ABORTED, the four flags, NPEAKS, the four
+peaks, NOISE, START and BLANKED. The cells captured for the pass are compared
+one by one. The sequence number must step by one from job to job and the pass
+number by one within a job. Each report must be seen in the FIFO within 20,000
+cycles of the strobe of its pass's last selection, measured by polling STATUS
+every few cycles, so the measured latency is never below the true one. An
+aborted report must carry no peaks, a zero NOISE and BLANKED, and a START
+within one selection spacing of the abort. Where a test places a satellite,
+the top peak must lie within one hypothesis and one bin of the position that
+the plant's geometry gives.
+
+A test ends with the line ``TEST name PASSED`` or ``TEST name FAILED (n
+errors)``, and a failed test ends the simulation with a fatal error. A cycle
+watchdog fails a test that hangs.
+
+2 Features and tests
+====================
+
+The features of the interface specification and the tests that cover them are
+given in the following table. A cover point is a condition that the test
+reaches and checks. The tests do not yet collect them in covergroups.
+
+=============================== ===================== =========================================================
+Feature                         Test                  Cover points
+=============================== ===================== =========================================================
+Reference model                 model_selfcheck       C/A codes of PRN 1 to 10, FFT within 3 of a direct DFT,
+                                                      partial lengths for P = 8 to 16, rounding, peak rules,
+                                                      strong satellite found in BPSK(10) and direct BOC
+Reset values and ID             smoke_regs            ID per build, STATUS, IRQ, ERROR, RESULT and port
+                                                      registers after reset, pready low during reset
+Bus timing and strobes          smoke_regs            one wait state on reads, none on writes, pstrb on
+                                                      read-write registers, commands need byte 0
+Access in the first cycle       smoke_regs,           APB read and ADC strobe in the first cycle with rst_n
+                                reset_mid_pass        high, the strobe counted as index 0
+Interrupt                       smoke_regs,           ERROR set and cleared by W1C, JOB_DONE after LAST,
+                                bpsk10_single         irq follows enables
+Single pass                     bpsk10_single         P = 13, K = 2, L = 10,230, report latency
+Back-to-back jobs               back_to_back_jobs     P 13 then 16, different shifts, X, tags, code buffers
+                                                      and tap banks, both checked cell by cell
+Errors                          errors                every code of section 8, QUEUE_FULL before ABSENT and
+                                                      RANGE, refused read returns zero, FLUSH with a
+                                                      running job, buffer and bank freed after the job
+Result FIFO full                host_backpressure     STATUS.HELD with RESERVED = 8, held pass starts at a
+                                                      later interval boundary, satellite still found
+First pass held                 first_pass_held       queued job waits for an entry, pass 0 at n = 0 with a
+                                                      tiered code
+Abort                           abort_queued,         abort mid-pass with a job queued, ABORT_SEQ for a
+                                abort_burst           queued job, four aborts during one FFT run
+Reset in mid-pass               reset_mid_pass        reset with a job running and one queued, clean start
+Dump clipping and cell limit    strong_signal         DUMP_CLIP set and reproduced, NC_SAT from the magnitude
+                                                      clamp alone (one interval, no magnitude shift)
+Second port                     second_port           job on port 1, strong decoy on port 0; ABSENT in the
+                                                      minimal build
+Direct BOC(1,1)                 boc_direct            six samples a chip, side peaks inside X = 3; ABSENT in
+                                                      the minimal build
+Side-band BOC(1,1)              sideband              lobes alternate over K = 2 at the BPSK(10) rate, BOC
+                                                      satellite found
+Blanking                        blanking              threshold and hold, BLANKED, BLANK_COUNT; bursts pass
+                                                      unblanked in the minimal build
+=============================== ===================== =========================================================
+
+3 Corner cases
+==============
+
+The corner cases of the requirements and the tests that cover them are given in
+the following table.
+
+================================================== ===================== ================================================
+Corner case                                        Test                  Cover points
+================================================== ===================== ================================================
+Hypothesis window wrapping past the code end       code_wrap             START_CHIP = L - 200, satellite at h = 700,
+                                                                         a 4-chip secondary across the wrap
+Doppler midway between bins                        doppler_edges         residual of 2.5 bins at P = 8
+Doppler at the FFT edge with zero padding          doppler_edges         residual of 8 bins at P = 9
+Blanking burst across a partial boundary           blanking              burst of 300 samples over the end of partial 0
+Fully blanked interval                             blanking              interval 1 of 3 blanked, BLANKED above N_I
+Secondary chip change inside an interval           tiered_code           25 x 4,092 tiered code, START_CHIP = 1,000
+Abort mid-pass with a job queued                   abort_queued          aborted report of pass 1, next job checked
+Reset mid-pass with a job queued                   reset_mid_pass        access and strobe in the first cycle after it
+Direct-BOC side peaks inside the exclusion zone    boc_direct            no reported peak within 3 of the main peak
+================================================== ===================== ================================================
+
+The 4-ms interval of the tiered case runs at the BPSK(10) rate, where a
+4,092-chip code lasts 0.4 ms. The schedule, the secondary chip change and the
+arithmetic are the same as at 1.023 Mcps, and the test runs ten times faster.
+The direct-BOC test uses 1,364 chips at six samples a chip for the same reason.
+
+4 Running the tests
+===================
+
+A test is run from the repository root by the simulator with the file list
+``dv/tb/tb.f`` and the top ``tb_top``, the test name in ``+TEST`` and an
+optional seed in ``+SEED`` (otherwise the simulator's seed is used). The build
+parameters PORT1_EN, BOC_DIRECT_EN and BLANKING_EN select the default or the
+minimal build. ``make test`` runs the tests that ``dv/tests.mk`` lists.
+
+Every partial must last at least 17,000 cycles to avoid an overrun, so an
+interval at P = 8 takes at least 136,000 cycles. Most tests therefore use a
+4,092-chip code at the BPSK(10) rate (8,184 samples per interval) and K of 1 to
+3.
+
+5 Readings of the specification
+===============================
+
+The testbench takes the following readings where the specification leaves a
+choice.
+
+* BLANKED counts blanked samples with index above START and up to the last
+  selection, as a difference of BLANK_COUNT values would.
+* ACC_SAT, DUMP_CLIP and NC_SAT are set when a clamp changes a value. A sum
+  that reaches a limit exactly sets no flag.
+* Blanking settings apply in the model from the next strobe after the write.
+  Tests change them only on quiet samples, because the specification allows
+  four strobes.
+* Registers whose reset value is not given (IRQ_ENABLE, BLANK_CFG, NTAPS) are
+  expected to reset to zero. Bits outside the fields of the staging registers
+  are not checked.
+* An aborted report's START is checked to lie within one selection spacing of
+  the abort, not at an exact index.
+
+6 Not yet covered
+=================
+
+The following items have no test yet: filter-sum saturation (ACC_SAT) with a
+long partial, pre-sum above 1, code Doppler steps, Doppler steps
+within a job, a C/A job and a direct-BOC job back to back on one port, the
+detection and implementation-loss targets over 40 seeded trials, collisions of
+requests in one cycle (section 8) and random initial state.

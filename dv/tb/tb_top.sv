@@ -1,0 +1,215 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of Pasilla-ACQ
+// ============================================================================
+
+module tb_top
+  import pa_pkg::*;
+  import pa_tb_pkg::*;
+#(
+    parameter bit PORT1_EN      = 1'b1,
+    parameter bit BOC_DIRECT_EN = 1'b1,
+    parameter bit BLANKING_EN   = 1'b1
+);
+
+  // ---- Clock and reset ----
+  // Half of the 2.444 ns period, in whatever time unit the simulator uses
+  localparam int HALF_PERIOD = 1222;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---- Pins ----
+  logic                       adc_valid[NUM_PORTS];
+  logic signed [SAMPLE_W-1:0] adc_i    [NUM_PORTS];
+  logic signed [SAMPLE_W-1:0] adc_q    [NUM_PORTS];
+  logic                       irq;
+
+  pa_tb_bus_if bus (.clk(clk));
+
+  assign bus.rst_n = rst_n;
+  assign bus.cycle = cycle;
+  assign bus.irq   = irq;
+
+  // ---- Design ----
+  pa_top #(
+      .PORT1_EN     (PORT1_EN),
+      .BOC_DIRECT_EN(BOC_DIRECT_EN),
+      .BLANKING_EN  (BLANKING_EN)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adc0_valid(adc_valid[0]),
+      .adc0_i    (adc_i[0]),
+      .adc0_q    (adc_q[0]),
+      .adc1_valid(adc_valid[1]),
+      .adc1_i    (adc_i[1]),
+      .adc1_q    (adc_q[1]),
+      .psel      (bus.psel),
+      .penable   (bus.penable),
+      .pwrite    (bus.pwrite),
+      .paddr     (bus.paddr),
+      .pwdata    (bus.pwdata),
+      .pstrb     (bus.pstrb),
+      .pprot     (bus.pprot),
+      .pready    (bus.pready),
+      .prdata    (bus.prdata),
+      .pslverr   (bus.pslverr),
+      .irq       (irq)
+  );
+
+  // ---- Testbench objects ----
+  pa_tb_host         host;
+  pa_tb_rng          rng;
+  pa_tb_plant        plant;
+  pa_tb_stream       streams     [NUM_PORTS];
+  pa_tb_blanker      blankers    [NUM_PORTS];
+  pa_tb_cell_monitor monitor;
+  pa_tb_scoreboard   scoreboard;
+  string             test_name;
+  longint unsigned   seed;
+  longint            cycle_limit;
+
+  // ---- ADC drivers ----
+  // A strobe every fifth cycle per port, port 1 two cycles after port 0.
+  // Setting adc_restart makes the next falling edge a port 0 strobe, and
+  // port 1 strobes two cycles later.
+  int                adc_phase   [NUM_PORTS];
+  bit                adc_restart;
+  bit                adc_enable;
+
+  initial begin
+    adc_restart = 0;
+    adc_enable  = 0;
+    adc_phase   = '{0, 2};
+    foreach (adc_valid[p]) begin
+      adc_valid[p] = 1'b0;
+      adc_i[p]     = '0;
+      adc_q[p]     = '0;
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      byte value_i;
+      byte value_q;
+      if (adc_restart) adc_phase[port] = (port == 0) ? 0 : 3;
+      else adc_phase[port] = (adc_phase[port] == STROBE_CYCLES - 1) ? 0 : adc_phase[port] + 1;
+      if (adc_enable && adc_phase[port] == 0 && plant != null) begin
+        plant.sample(port, streams[port].size(), value_i, value_q);
+        adc_valid[port] = 1'b1;
+        adc_i[port]     = value_i[SAMPLE_W-1:0];
+        adc_q[port]     = value_q[SAMPLE_W-1:0];
+      end else begin
+        adc_valid[port] = 1'b0;
+      end
+    end
+    adc_restart = 0;
+  end
+
+  // Strobes that the design counts, with their input index
+  always @(posedge clk) begin
+    if (streams[0] != null) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rst_n !== 1'b1) begin
+          if (streams[port].size() != 0) streams[port].clear();
+        end else if (adc_valid[port] === 1'b1) begin
+          streams[port].push(byte'(adc_i[port]), byte'(adc_q[port]), cycle);
+        end
+      end
+    end
+  end
+
+  // ---- Cell monitor ----
+  always @(posedge clk) begin
+    if (monitor != null && rst_n === 1'b1)
+      monitor.sample(dut.cells.desc_valid, dut.cells.desc, dut.cells.row_valid, dut.cells.row_hyp,
+                     dut.cells.row_cells, cycle);
+  end
+
+  // ---- Watchdog ----
+  always @(posedge clk) begin
+    if (cycle_limit > 0 && cycle > cycle_limit) begin
+      pa_tb_log::error($sformatf(
+                       "watchdog: test %s still running after %0d cycles", test_name, cycle_limit));
+      finish_test();
+    end
+  end
+
+  // ---- Test helpers ----
+  `include "pa_tb_tests.svh"
+  `include "pa_tb_detect.svh"
+
+  // ---- Test selection ----
+  initial begin
+    rst_n       = 1'b0;
+    cycle       = 0;
+    cycle_limit = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_regs";
+    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
+    if ($test$plusargs("VERBOSE")) pa_tb_log::verbose = 1;
+    $display("INFO    test %s seed %0d build %0d%0d%0d", test_name, seed, PORT1_EN, BOC_DIRECT_EN,
+             BLANKING_EN);
+
+    rng   = new(seed);
+    plant = new(seed);
+    foreach (streams[p]) begin
+      streams[p]  = new();
+      blankers[p] = new(streams[p], BLANKING_EN);
+    end
+    monitor         = new();
+    scoreboard      = new(monitor, streams, blankers);
+    host            = new(bus);
+    host.scoreboard = scoreboard;
+    host.streams    = streams;
+    host.blankers   = blankers;
+
+    fork
+      host.reader();
+    join_none
+
+    case (test_name)
+      "model_selfcheck":   test_model_selfcheck();
+      "smoke_regs":        test_smoke_regs();
+      "bpsk10_single":     test_bpsk10_single();
+      "back_to_back_jobs": test_back_to_back_jobs();
+      "errors":            test_errors();
+      "host_backpressure": test_host_backpressure();
+      "abort_queued":      test_abort_queued();
+      "reset_mid_pass":    test_reset_mid_pass();
+      "code_wrap":         test_code_wrap();
+      "doppler_edges":     test_doppler_edges();
+      "tiered_code":       test_tiered_code();
+      "boc_direct":        test_boc_direct();
+      "blanking":          test_blanking();
+      "second_port":       test_second_port();
+      "strong_signal":     test_strong_signal();
+      "abort_burst":       test_abort_burst();
+      "first_pass_held":   test_first_pass_held();
+      "sideband":          test_sideband();
+      "detect_trial":      test_detect_trial();
+      default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  task automatic finish_test();
+    $display("INFO    %0d reports and %0d cells compared with the model", scoreboard.reports,
+             scoreboard.cells_checked);
+    if (pa_tb_log::errors == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED (%0d errors)", test_name, pa_tb_log::errors);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endtask
+
+endmodule
