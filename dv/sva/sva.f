@@ -7,3 +7,4 @@ dv/sva/pa_nc_sva.sv
 dv/sva/pa_peak_sva.sv
 dv/sva/pa_ctrl_regs_sva.sv
 dv/sva/pa_seq_sva.sv
+dv/sva/pa_top_sva.sv
