@@ -308,6 +308,8 @@ def main():
     parser.add_argument("--datapath", type=int, default=15, help="datapath lines of the first draw")
     parser.add_argument("--add-control", type=int, default=0, help="control lines added to the table")
     parser.add_argument("--add-datapath", type=int, default=0, help="datapath lines added to the table")
+    parser.add_argument("--unit", action="append", choices=UNITS,
+                        help="draw the added lines from this unit only (repeatable)")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     arguments = parser.parse_args()
 
@@ -331,6 +333,10 @@ def main():
     # ---- Pool without the lines already drawn ----
     taken = {(row["file"], int(row["line"])) for row in existing}
     pool = [row for row in pool if (row["file"], row["line"]) not in taken]
+    if arguments.unit:
+        if not adding:
+            fail("--unit applies to a later draw only")
+        pool = [row for row in pool if row["unit"] in arguments.unit]
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     source = "pasilla" if not existing else f"pasilla-{next_id}"
     wanted = {"control": arguments.add_control if adding else arguments.control,
