@@ -102,7 +102,6 @@ elab:
 # Test lists add entries with TESTS += ... in the fragments below.
 TESTS ?=
 -include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk))
--include dv/targets.mk
 
 TEST_DIR     := $(BUILD_DIR)/test
 TEST_TIMEOUT ?= 3600
@@ -146,6 +145,9 @@ test: $(TEST_STATUS)
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# ---- Detection and implementation-loss trials ----
+-include dv/targets.mk
 
 # ---- Synthesis ----
 SYNTH_DIR := $(BUILD_DIR)/synth
@@ -195,9 +197,9 @@ coverage formal mutants:
 	bash scripts/$@.sh
 
 # ---- Housekeeping ----
-# Programs that lint, test and elab need, for the CI set-up.
+# Programs that the CI targets need, for the CI set-up.
 print-tools:
-	@echo $(sort $(VERILATOR) $(SLANG) $(SIM_TOOLS) $(ELAB_TOOLS))
+	@echo $(sort $(VERILATOR) verilator_coverage $(SLANG) $(SIM_TOOLS) $(ELAB_TOOLS) sby yosys eqy python3)
 
 # Each listed test, one a line, with the parameters its testbench takes.
 print-tests:

@@ -1,0 +1,83 @@
+# Pasilla-ACQ
+
+Pasilla-ACQ is a parallel code-phase and Doppler acquisition engine for a
+dual-frequency (L1/E1 plus L5/E5a) GNSS receiver. One pass searches 1,024
+code-phase hypotheses by 16 Doppler bins on one of two 4-bit complex ADC
+ports. It integrates coherently over one primary code period (up to four at
+1.023 Mcps) and non-coherently over up to 64 intervals, for BPSK(1), BPSK(10)
+and BOC(1,1) signals with primary codes of up to 10,230 chips and secondary
+codes of up to 32 chips. The block is written in SystemVerilog for ASAP7 with
+one 409.2 MHz clock.
+
+```
+ ADC port 0 --> pa_frontend --+
+                              +--> pa_mf ----------> pa_fft -----------> pa_nc -----------> pa_peak --> result FIFO
+ ADC port 1 --> pa_frontend --+    accumulator RAM   coherent RAM        non-coherent RAM    local-max window    |
+                  ^                32 x 2,048 1R1W   256 x 1,024          1,024 x 256                              |
+                  | tags,             ^                                                                          |
+                  | retunes           | replica window slices                                                    |
+                  |              pa_code: two code buffers, two generators, two 1,024-bit windows                 |
+                  |                   ^ preloads                                                                 v
+ APB4 <-------> pa_ctrl: registers, 4-entry job queue, sweep sequencer and sample schedule, abort, interrupt <---+
+```
+
+## Features
+
+- Blanking on |I|+|Q| with hold-off and a per-port blanked count, a 32-bit
+  carrier NCO with table wipe-off, pre-sum by 1, 2, 4 or 8, a nearest-sample
+  resampler paced by a 32-bit NCO with code Doppler, and a FIR of 1 to 32 taps
+  from one of two host-loaded banks per port, on two time-shared multiplier
+  pairs.
+- Two code buffers of 10,230 chips, written while a job runs, secondary codes
+  with a start chip, the sine-phased BOC(1,1) subcarrier at 6 samples per
+  chip, and side-band BOC with the lobes alternating by interval.
+- A folded matched filter of 64 lanes by 16 folds with saturating 16-bit sums
+  and P = 8 to 16 partial dumps per interval, rounded and saturated to 8 bits.
+- A radix-2² single-path delay-feedback 16-point FFT with zero padding, a
+  guard that keeps every coherent row until it has been read, and
+  non-coherent accumulation with saturation.
+- The four largest peaks outside an exclusion zone of 0 to 15 hypotheses, the
+  sum of all cells and the blanked count, through an 8-entry result FIFO.
+- An APB4 register file, a 4-entry job queue, a sweep sequencer that steps the
+  code phase by 1,024 hypotheses inside Doppler steps, abort by sequence
+  number, flush and a level interrupt.
+- A default build with everything and a minimal build without the second
+  port, direct-BOC mode and blanking.
+
+The specification is [doc/interface.rst](doc/interface.rst), and the C
+register header is [sw/pa_regs.h](sw/pa_regs.h).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | RTL, one module per file, file list `rtl/pa_rtl.f`, simulation models of the macros in `rtl/macros/` |
+| dv/ | top-level testbench `dv/tb/`, unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point model `dv/model/`, mutant table `dv/mutants/` |
+| formal/ | proof harnesses of the coherent RAM guard and the queues |
+| doc/ | specification, design review, test plan, coverage, known issues |
+| syn/ | constraints and layout settings |
+| sw/ | register header |
+| scripts/ | coverage, formal, mutant and target scripts |
+| tools/ | the commands of synthesis, the router, the simulator and the equivalence checker (see [tools/README.rst](tools/README.rst)) |
+
+## Running
+
+The test command, which continuous integration runs, is
+
+```
+make lint && make -j"$(nproc)" test && make elab formal coverage mutants
+```
+
+It lints both builds with Verilator and slang, runs every unit and top-level
+test of `dv/tests.mk` and `dv/unit/*/tests.mk` with the simulator, checks the
+elaborated design for latches, loops and undriven or multiply driven nets,
+runs the proofs, measures line and branch coverage and runs the 30 mutants of
+`dv/mutants/mutants.tsv`. Further targets are `targets` (the detection and
+implementation-loss trials), `synth` and `pnr`. The tools that each step uses
+are listed in [tools/README.rst](tools/README.rst).
+
+## Measured results
+
+MEASURED_RESULTS
+
+Open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
