@@ -538,7 +538,7 @@ RESULT9   31:0    BLANKED     Blanked samples of the port after the first select
                               the pass, up to and including its last selection
 ========= ======= =========== ========================================================
 
-An aborted report has no peaks and a zero NOISE.
+An aborted or overrun report has no peaks and a zero NOISE.
 
 8 Errors and collisions
 =======================
@@ -593,9 +593,10 @@ Window load                            about 1,100 cycles
 
 An interval's FFT reads its coherent RAM for about 16,400 cycles after its last
 dump, one read a cycle for the 16,384 points and a few cycles of alignment.
-A dump that arrives while an earlier interval is still being read is dropped,
-and the pass it belongs to reports OVERRUN, with cells that carry no meaning.
-No overrun occurs while every partial lasts at least 17,000 cycles, which holds
+A dump that arrives while an earlier interval is still being read is dropped.
+From then on the pass is overrun. Its later intervals are not read, its report
+has OVERRUN set, no peaks and a zero NOISE, and it still leaves in order. No
+overrun occurs while every partial lasts at least 17,000 cycles, which holds
 for every interval of 1 ms or more at P up to 16.
 
 10 Builds

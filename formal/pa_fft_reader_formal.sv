@@ -21,15 +21,21 @@ module pa_fft_reader_formal
     // Coherent RAM read data
     input logic [DUMP_ROW_W-1:0] read_data,
 
+    // A report that ends a pass leaves the result FIFO
+    input logic report_leave,
+
     // Tracked descriptor
     input logic pick
 );
 
   localparam int ROW_ADDR_W = PART_W + FOLD_W;
   localparam int RAM_SLICES = 4;
-  localparam int FIFO_PTR_W = $clog2(DESC_FIFO_DEPTH);
+  localparam int DESC_DEPTH = DESC_FIFO_DEPTH;
+  localparam int FIFO_PTR_W = $clog2(DESC_DEPTH);
   localparam int COUNT_W = FIFO_PTR_W + 1;
   localparam int RELEASE_DELAY = 20;
+  localparam int HELD_LIMIT = RESULT_DEPTH + 1;
+  localparam int HYP_SLOT_START = NUM_BINS - 4;
 
   // Slot kinds of the reader
   localparam logic [1:0] SLOT_IDLE = 2'd0;
@@ -115,28 +121,74 @@ module pa_fft_reader_formal
     if (first_cycle) assume (!rst_n);
   end
 
-  // ---- Filter obligations ----
-  // A descriptor follows the last row of its interval and never shares a
-  // cycle with a row, and P lies within the specification's range. The
-  // reader has no back-pressure, so the filter must also keep to eight
-  // held descriptors. That limit is assumed here, not proved.
-  logic [COUNT_W-1:0] held;
+  // ---- Rows dropped and overrun of the pass ----
+  // A row is seen as dropped when no write follows it. A descriptor is
+  // overrun when a row was dropped since the previous one or, past the first
+  // interval of its pass, when the pass was overrun. An overrun middle
+  // interval is absorbed, and every other descriptor is accepted. Aborted
+  // and overrun descriptors are skipped, with no reads.
+  logic row_valid_q;
+  logic drop_seen;
+  logic drop_sticky;
+  logic pass_overrun;
+  logic row_since_desc;
+  logic expected_overrun;
+  logic desc_final;
+  logic accepted;
+  logic skipped;
+
+  assign drop_seen = row_valid_q && !write_request;
+  assign expected_overrun = desc.flags.overrun || drop_sticky || drop_seen
+                            || (!desc.first_int && pass_overrun);
+  assign desc_final = desc.last_int || desc.rec.aborted;
+  assign accepted = desc_valid && (desc_final || !expected_overrun);
+  assign skipped = desc.rec.aborted || expected_overrun;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held <= '0;
+      drop_sticky    <= 1'b0;
+      pass_overrun   <= 1'b0;
+      row_since_desc <= 1'b0;
+    end else if (desc_valid) begin
+      drop_sticky    <= 1'b0;
+      pass_overrun   <= expected_overrun;
+      row_since_desc <= 1'b0;
     end else begin
-      held <= held + COUNT_W'(desc_valid) - COUNT_W'(release_desc);
+      if (drop_seen) drop_sticky <= 1'b1;
+      if (row_valid) row_since_desc <= 1'b1;
+    end
+  end
+
+  // ---- Filter obligations ----
+  // A descriptor never shares a cycle with a row, P lies within the
+  // specification's range, and an interval that is not aborted follows at
+  // least one of its rows. Every descriptor that ends a pass, the last
+  // interval or an abort, owns a result entry from its arrival until its
+  // report leaves the result FIFO, and there are eight entries. A report
+  // leaves only after its descriptor has left the reader.
+  logic [COUNT_W-1:0] held;
+  logic [COUNT_W-1:0] outstanding;
+  logic [COUNT_W-1:0] final_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held        <= '0;
+      outstanding <= '0;
+    end else begin
+      held        <= held + COUNT_W'(accepted) - COUNT_W'(release_desc);
+      outstanding <= outstanding + COUNT_W'(desc_valid && desc_final) - COUNT_W'(report_leave);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       assume (!(row_valid && desc_valid));
+      if (report_leave) assume (outstanding > final_held);
       if (desc_valid) begin
         assume (desc.cfg.npart >= NPART_W'(MIN_PARTIALS));
         assume (desc.cfg.npart <= NPART_W'(MAX_PARTIALS));
-        assume (held < COUNT_W'(DESC_FIFO_DEPTH) || release_desc);
+        if (!desc.rec.aborted) assume (row_since_desc);
+        if (desc_final) assume (outstanding < COUNT_W'(RESULT_DEPTH) || report_leave);
       end
     end
   end
@@ -144,17 +196,19 @@ module pa_fft_reader_formal
   // --------------------------------------------------------------------------
   // Reference of the intervals
   // --------------------------------------------------------------------------
-  // Descriptors queue in arrival order. Each one is taken up when its marker
-  // leaves the reader. A taken interval that is not aborted owes 1,024 x P
-  // reads, word (p, h) at row 16 p + h / 64 and slice h / 16 mod 4, with h
-  // the outer count. An interval owes reads from its descriptor until its
-  // last read.
-  logic                  queue_aborted [DESC_FIFO_DEPTH];
-  logic [   NPART_W-1:0] queue_npart   [DESC_FIFO_DEPTH];
+  // Accepted descriptors queue in arrival order. Each one is taken up when
+  // its marker leaves the reader. A taken interval that is not skipped owes
+  // 1,024 x P reads, word (p, h) at row 16 p + h / 64 and slice h / 16 mod 4,
+  // with h the outer count. An interval owes reads from its descriptor until
+  // its last read.
+  logic                  queue_skipped [DESC_DEPTH];
+  logic                  queue_final   [DESC_DEPTH];
+  logic [   NPART_W-1:0] queue_npart   [DESC_DEPTH];
   logic [FIFO_PTR_W-1:0] queue_tail;
   logic [FIFO_PTR_W-1:0] queue_head;
   logic [   COUNT_W-1:0] queued;
   logic [   COUNT_W-1:0] waiting;
+  logic [   COUNT_W-1:0] final_queued;
   logic                  current_owing;
   logic [   NPART_W-1:0] current_npart;
   logic [   NPART_W-1:0] expected_part;
@@ -163,10 +217,14 @@ module pa_fft_reader_formal
   logic                  last_read;
 
   always_comb begin
-    waiting = '0;
-    for (int i = 0; i < DESC_FIFO_DEPTH; i++) begin
-      if (distance(FIFO_PTR_W'(i), queue_head) < queued && !queue_aborted[i]) begin
+    waiting      = '0;
+    final_queued = '0;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if (distance(FIFO_PTR_W'(i), queue_head) < queued && !queue_skipped[i]) begin
         waiting = waiting + 1'b1;
+      end
+      if (distance(FIFO_PTR_W'(i), queue_head) < queued && queue_final[i]) begin
+        final_queued = final_queued + 1'b1;
       end
     end
   end
@@ -176,8 +234,9 @@ module pa_fft_reader_formal
                      && expected_part == current_npart - 1'b1;
 
   always_ff @(posedge clk) begin
-    if (desc_valid) begin
-      queue_aborted[queue_tail] <= desc.rec.aborted;
+    if (accepted) begin
+      queue_skipped[queue_tail] <= skipped;
+      queue_final[queue_tail]   <= desc_final;
       queue_npart[queue_tail]   <= desc.cfg.npart;
     end
   end
@@ -192,12 +251,12 @@ module pa_fft_reader_formal
       expected_part <= '0;
       expected_hyp  <= '0;
     end else begin
-      if (desc_valid) begin
+      if (accepted) begin
         queue_tail <= queue_tail + 1'b1;
       end
       if (point_marker) begin
         queue_head    <= queue_head + 1'b1;
-        current_owing <= !queue_aborted[queue_head];
+        current_owing <= !queue_skipped[queue_head];
         current_npart <= queue_npart[queue_head];
         expected_part <= '0;
         expected_hyp  <= '0;
@@ -212,12 +271,11 @@ module pa_fft_reader_formal
           current_owing <= 1'b0;
         end
       end
-      queued <= queued + COUNT_W'(desc_valid) - COUNT_W'(point_marker);
+      queued <= queued + COUNT_W'(accepted) - COUNT_W'(point_marker);
     end
   end
 
   // ---- Rows ----
-  logic                  row_valid_q;
   logic [ROW_ADDR_W-1:0] row_addr_q;
 
   always_ff @(posedge clk) begin
@@ -252,7 +310,8 @@ module pa_fft_reader_formal
         assert (queued != '0);
         assert (!current_owing);
       end
-      assert (queued <= COUNT_W'(DESC_FIFO_DEPTH));
+      assert (queued <= COUNT_W'(HELD_LIMIT));
+      assert (held <= COUNT_W'(HELD_LIMIT));
       if (release_desc) assert (held != '0);
     end
   end
@@ -291,10 +350,11 @@ module pa_fft_reader_formal
 
   always_comb begin
     reader_waiting = '0;
-    for (int i = 0; i < DESC_FIFO_DEPTH; i++) begin
+    for (int i = 0; i < DESC_DEPTH; i++) begin
       if (distance(
               FIFO_PTR_W'(i), reader_dispatch
-          ) < u_reader.queued_count && !u_reader.desc_fifo[i].rec.aborted) begin
+          ) < u_reader.queued_count && !u_reader.desc_fifo[i].rec.aborted &&
+              !u_reader.desc_fifo[i].flags.overrun) begin
         reader_waiting = reader_waiting + 1'b1;
       end
     end
@@ -305,13 +365,8 @@ module pa_fft_reader_formal
       // Pointers and counts
       assert (u_reader.slot_kind != SLOT_UNUSED);
       assert (reader_push == queue_tail);
-      assert (held <= COUNT_W'(DESC_FIFO_DEPTH));
-      assert (distance(
-          reader_push, reader_release
-      ) == held || (held == COUNT_W'(DESC_FIFO_DEPTH) && reader_push == reader_release));
-      assert (distance(
-          queue_tail, queue_head
-      ) == queued || (queued == COUNT_W'(DESC_FIFO_DEPTH) && queue_tail == queue_head));
+      assert (distance(reader_push, reader_release) == held);
+      assert (distance(queue_tail, queue_head) == queued);
       assert (8'(u_reader.queued_count) + 8'(in_flight) == 8'(queued));
       assert (reader_dispatch == queue_head + FIFO_PTR_W'(in_flight));
       assert (reader_pending == reader_waiting);
@@ -322,7 +377,7 @@ module pa_fft_reader_formal
       // The descriptor being dispatched
       if (in_flight) begin
         assert (reader_npart == queue_npart[queue_head]);
-        assert (u_reader.slot_aborted == queue_aborted[queue_head]);
+        assert (u_reader.slot_skipped == queue_skipped[queue_head]);
       end
 
       // Reads against the reference position
@@ -338,7 +393,7 @@ module pa_fft_reader_formal
         assert (current_npart == NPART_W'(MAX_PARTIALS));
       end
       if (slot_desc && !in_flight) begin
-        assert (current_owing == !u_reader.slot_aborted);
+        assert (current_owing == !u_reader.slot_skipped);
         assert (current_npart == reader_npart);
         assert (expected_part == '0 && expected_hyp == '0);
       end
@@ -367,12 +422,77 @@ module pa_fft_reader_formal
     end
   end
 
-  for (genvar i = 0; i < DESC_FIFO_DEPTH; i++) begin : g_entry
+  for (genvar i = 0; i < DESC_DEPTH; i++) begin : g_entry
     always_comb begin
       if (rst_n && distance(FIFO_PTR_W'(i), queue_head) < queued) begin
-        assert (u_reader.desc_fifo[i].rec.aborted == queue_aborted[i]);
+        assert ((u_reader.desc_fifo[i].rec.aborted || u_reader.desc_fifo[i].flags.overrun)
+                == queue_skipped[i]);
+        assert ((u_reader.desc_fifo[i].last_int || u_reader.desc_fifo[i].rec.aborted)
+                == queue_final[i]);
+        assert (queue_final[i] || !queue_skipped[i]);
         assert (u_reader.desc_fifo[i].cfg.npart == queue_npart[i]);
         assert (queue_npart[i] >= NPART_W'(MIN_PARTIALS) && queue_npart[i] <= NPART_W'(MAX_PARTIALS));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bound of the descriptor FIFO
+  // --------------------------------------------------------------------------
+  // An interval is kept for reading only when every row since the previous
+  // descriptor met an idle reader, so at most one such middle interval is
+  // held at a time. The other held descriptors end passes and own result
+  // entries. Markers in flight are split by the kind of their descriptor.
+  logic [RELEASE_DELAY-1:0] final_line;
+  logic [RELEASE_DELAY-1:0] read_line;
+  logic [      COUNT_W-1:0] middle_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_line <= '0;
+      read_line  <= '0;
+    end else begin
+      final_line <= {final_line[RELEASE_DELAY-2:0], point_marker && queue_final[queue_head]};
+      read_line  <= {read_line[RELEASE_DELAY-2:0], point_marker && !queue_skipped[queue_head]};
+    end
+  end
+
+  assign final_held  = final_queued + COUNT_W'($countones(final_line));
+  assign middle_held = held - final_held;
+
+  always_comb begin
+    if (rst_n) begin
+      assert (outstanding <= COUNT_W'(RESULT_DEPTH));
+      assert (final_held <= outstanding);
+      assert (middle_held <= COUNT_W'(1));
+      assert ((final_line & ~marker_line) == '0);
+      assert ((read_line & ~marker_line) == '0);
+      assert ((marker_line & ~final_line & ~read_line) == '0);
+      assert (final_queued <= queued);
+
+      // Overrun state against the reader
+      assert (u_reader.overrun_sticky == (drop_sticky || drop_seen));
+      assert (u_reader.pass_overrun == pass_overrun);
+
+      // A row taken since the last descriptor keeps the guard open
+      if (row_since_desc && !u_reader.overrun_sticky) assert (u_reader.guard_open);
+      if (u_reader.guard_open) begin
+        assert (read_line == '0);
+        assert (middle_held == '0);
+      end
+    end
+  end
+
+  // A read interval's marker is in flight while the reader is in its
+  // descriptor slot or the first hypothesis slot after it.
+  for (genvar k = 0; k < RELEASE_DELAY; k++) begin : g_read_line
+    always_comb begin
+      if (rst_n && read_line[k]) begin
+        if (k < HYP_SLOT_START) begin
+          assert (slot_desc && !u_reader.slot_skipped && phase == BIN_W'(k + 4));
+        end else begin
+          assert (slot_hyp && hyp == '0 && phase == BIN_W'(k - HYP_SLOT_START));
+        end
       end
     end
   end
@@ -385,28 +505,14 @@ module pa_fft_reader_formal
   // OVERRUN, which is set when a row was dropped since the previous
   // descriptor. A row is seen as dropped when no write follows it.
   if (CHECK_ORDER) begin : g_order
-    logic                   drop_seen;
-    logic                   drop_sticky;
     pa_desc_t               expected_desc;
     logic                   tracked;
     logic     [COUNT_W-1:0] ahead;
     pa_desc_t               tracked_desc;
 
-    assign drop_seen = row_valid_q && !write_request;
-
     always_comb begin
       expected_desc               = desc;
-      expected_desc.flags.overrun = desc.flags.overrun || drop_sticky || drop_seen;
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        drop_sticky <= 1'b0;
-      end else if (desc_valid) begin
-        drop_sticky <= 1'b0;
-      end else if (drop_seen) begin
-        drop_sticky <= 1'b1;
-      end
+      expected_desc.flags.overrun = expected_overrun;
     end
 
     always_ff @(posedge clk) begin
@@ -419,7 +525,7 @@ module pa_fft_reader_formal
         end else if (release_desc) begin
           ahead <= ahead - 1'b1;
         end
-      end else if (desc_valid && pick) begin
+      end else if (accepted && pick) begin
         tracked      <= 1'b1;
         ahead        <= held - COUNT_W'(release_desc);
         tracked_desc <= expected_desc;
@@ -436,7 +542,6 @@ module pa_fft_reader_formal
     // Induction helpers
     always_comb begin
       if (rst_n) begin
-        assert (u_reader.overrun_sticky == (drop_sticky || drop_seen));
         if (tracked) begin
           assert (u_reader.desc_fifo[reader_release+FIFO_PTR_W'(ahead)] == tracked_desc);
         end

@@ -18,6 +18,7 @@ module pa_fft_sva
     input logic [PART_W+FOLD_W-1:0] write_addr,
     input logic                     read_request,
     input logic [PART_W+FOLD_W-1:0] read_addr,
+    input logic [              3:0] read_slice,
 
     // FFT output
     input logic                 out_desc_valid,
@@ -32,80 +33,123 @@ module pa_fft_sva
   localparam int READ_COUNT_W = HYP_W + PART_W + 1;
   localparam int POINT_COUNT_W = HYP_W + BIN_W + 1;
   localparam int POINTS = NUM_HYP * NUM_BINS;
+  localparam int HELD_LIMIT = RESULT_DEPTH + 1;
+  localparam int SETTLE_CYCLES = NUM_BINS + 4;
 
-  typedef struct packed {
-    logic [SEQ_W-1:0]   seq;
-    logic [PASS_W-1:0]  pass;
-    logic [TAG_W-1:0]   tag;
-    logic               aborted;
-    logic               overrun;
-    logic [NPART_W-1:0] npart;
-  } entry_t;
+  // ---- Dropped rows and overrun of the pass ----
+  // A row is dropped when no write follows it. A descriptor is overrun when
+  // a row was dropped since the previous one or, past the first interval,
+  // when the pass was already overrun. An overrun middle interval is
+  // absorbed, and an overrun last interval passes unread.
+  logic     row_valid_q;
+  logic     drop_seen;
+  logic     drop_sticky;
+  logic     pass_overrun;
+  logic     desc_overrun;
+  logic     desc_final;
+  logic     accepted;
+  logic     skipped;
+  pa_desc_t push_entry;
 
-  // ---- Order of descriptors ----
-  entry_t                    order_queue   [QUEUE_DEPTH];
-  logic   [ QUEUE_PTR_W-1:0] order_head;
-  logic   [ QUEUE_PTR_W-1:0] order_tail;
-  logic   [   QUEUE_PTR_W:0] held;
-
-  // ---- Intervals that still owe reads ----
-  logic   [     NPART_W-1:0] read_queue    [QUEUE_DEPTH];
-  logic   [ QUEUE_PTR_W-1:0] read_head;
-  logic   [ QUEUE_PTR_W-1:0] read_tail;
-  logic   [   QUEUE_PTR_W:0] owing;
-  logic   [READ_COUNT_W-1:0] reads_done;
-  logic   [READ_COUNT_W-1:0] reads_needed;
-  logic                      read_finished;
-  logic                      discarded;
-  entry_t                    push_entry;
-
-  assign reads_needed  = READ_COUNT_W'(read_queue[read_head]) << HYP_W;
-  assign read_finished = read_request && (owing != '0) && (reads_done + 1'b1 == reads_needed);
+  assign drop_seen = row_valid_q && !write_request;
+  assign desc_overrun = desc.flags.overrun || drop_sticky || drop_seen || (!desc.first_int && pass_overrun);
+  assign desc_final = desc.last_int || desc.rec.aborted;
+  assign accepted = desc_valid && (desc_final || !desc_overrun);
+  assign skipped = desc.rec.aborted || desc_overrun;
 
   always_comb begin
-    push_entry.seq     = desc.rec.seq;
-    push_entry.pass    = desc.rec.pass;
-    push_entry.tag     = desc.rec.tag;
-    push_entry.aborted = desc.rec.aborted;
-    push_entry.overrun = desc.flags.overrun || discarded || (row_valid && owing != '0);
-    push_entry.npart   = desc.cfg.npart;
+    push_entry               = desc;
+    push_entry.flags.overrun = desc_overrun;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      order_head <= '0;
-      order_tail <= '0;
-      held       <= '0;
-      read_head  <= '0;
-      read_tail  <= '0;
-      owing      <= '0;
-      reads_done <= '0;
-      discarded  <= 1'b0;
+      row_valid_q  <= 1'b0;
+      drop_sticky  <= 1'b0;
+      pass_overrun <= 1'b0;
     end else begin
+      row_valid_q <= row_valid;
       if (desc_valid) begin
+        drop_sticky  <= 1'b0;
+        pass_overrun <= desc_overrun;
+      end else if (drop_seen) begin
+        drop_sticky <= 1'b1;
+      end
+    end
+  end
+
+  // ---- Order of descriptors ----
+  pa_desc_t                    order_queue   [QUEUE_DEPTH];
+  logic     [ QUEUE_PTR_W-1:0] order_head;
+  logic     [ QUEUE_PTR_W-1:0] order_tail;
+  logic     [   QUEUE_PTR_W:0] held;
+  logic     [   QUEUE_PTR_W:0] occupancy;
+
+  // ---- Intervals that still owe reads ----
+  logic     [     NPART_W-1:0] read_queue    [QUEUE_DEPTH];
+  logic     [ QUEUE_PTR_W-1:0] read_head;
+  logic     [ QUEUE_PTR_W-1:0] read_tail;
+  logic     [   QUEUE_PTR_W:0] owing;
+  logic     [READ_COUNT_W-1:0] reads_done;
+  logic     [READ_COUNT_W-1:0] reads_needed;
+  logic                        read_finished;
+  logic     [     NPART_W-1:0] expected_part;
+  logic     [       HYP_W-1:0] expected_hyp;
+  logic     [             4:0] settle;
+
+  // The reader frees an entry one cycle before its descriptor leaves
+  assign occupancy     = held - (QUEUE_PTR_W + 1)'(out_desc_valid);
+  assign reads_needed  = READ_COUNT_W'(read_queue[read_head]) << HYP_W;
+  assign read_finished = read_request && (owing != '0) && (reads_done + 1'b1 == reads_needed);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head    <= '0;
+      order_tail    <= '0;
+      held          <= '0;
+      read_head     <= '0;
+      read_tail     <= '0;
+      owing         <= '0;
+      reads_done    <= '0;
+      expected_part <= '0;
+      expected_hyp  <= '0;
+      settle        <= '0;
+    end else begin
+      if (accepted) begin
         order_queue[order_tail] <= push_entry;
         order_tail              <= order_tail + 1'b1;
-        discarded               <= 1'b0;
-      end else if (row_valid && owing != '0) begin
-        discarded <= 1'b1;
       end
       if (out_desc_valid) begin
         order_head <= order_head + 1'b1;
       end
-      held <= held + (QUEUE_PTR_W + 1)'(desc_valid) - (QUEUE_PTR_W + 1)'(out_desc_valid);
+      held <= held + (QUEUE_PTR_W + 1)'(accepted) - (QUEUE_PTR_W + 1)'(out_desc_valid);
 
-      if (desc_valid && !desc.rec.aborted) begin
+      if (accepted && !skipped) begin
         read_queue[read_tail] <= desc.cfg.npart;
         read_tail             <= read_tail + 1'b1;
       end
       if (read_finished) begin
-        read_head  <= read_head + 1'b1;
-        reads_done <= '0;
+        read_head     <= read_head + 1'b1;
+        reads_done    <= '0;
+        expected_part <= '0;
+        expected_hyp  <= '0;
       end else if (read_request) begin
         reads_done <= reads_done + 1'b1;
+        if (expected_part == read_queue[read_head] - 1'b1) begin
+          expected_part <= '0;
+          expected_hyp  <= expected_hyp + 1'b1;
+        end else begin
+          expected_part <= expected_part + 1'b1;
+        end
       end
-      owing <= owing + (QUEUE_PTR_W + 1)'(desc_valid && !desc.rec.aborted)
-               - (QUEUE_PTR_W + 1)'(read_finished);
+      owing <= owing + (QUEUE_PTR_W + 1)'(accepted && !skipped) - (QUEUE_PTR_W + 1)'(read_finished);
+
+      // Cycles since the reader last had work
+      if (owing != '0 || accepted) begin
+        settle <= '0;
+      end else if (settle != 5'(SETTLE_CYCLES)) begin
+        settle <= settle + 1'b1;
+      end
     end
   end
 
@@ -120,7 +164,7 @@ module pa_fft_sva
       points        <= '0;
       bins_seen     <= '0;
     end else if (out_desc_valid) begin
-      interval_open <= !out_desc.rec.aborted;
+      interval_open <= !(out_desc.rec.aborted || out_desc.flags.overrun);
       points        <= '0;
       bins_seen     <= '0;
     end else if (point_valid) begin
@@ -141,24 +185,24 @@ module pa_fft_sva
   end
 
   // ---- Descriptor FIFO ----
-  a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> held < DESC_FIFO_DEPTH)
-  else $error("descriptor FIFO overflow");
+  // At most one interval that will be read waits at a time, and every other
+  // held descriptor ends a pass and owns a result entry.
+  a_row_desc_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(row_valid && desc_valid))
+  else $error("row and descriptor in one cycle");
+
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (QUEUE_PTR_W + 1)'(HELD_LIMIT))
+  else $error("descriptor FIFO holds %0d entries", occupancy);
+
+  a_one_interval_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) owing <= 1)
+  else $error("%0d intervals owe reads", owing);
 
   a_out_desc_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_desc_valid |-> held != '0
-                         && out_desc.rec.seq == order_queue[order_head].seq
-                         && out_desc.rec.pass == order_queue[order_head].pass
-                         && out_desc.rec.tag == order_queue[order_head].tag
-                         && out_desc.rec.aborted == order_queue[order_head].aborted
-                         && out_desc.cfg.npart == order_queue[order_head].npart)
-  else $error("interval descriptor out of order");
-
-  a_overrun_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_desc_valid && order_queue[order_head].overrun |-> out_desc.flags.overrun)
-  else $error("discarded row not flagged as overrun");
+      out_desc_valid |-> held != '0 && out_desc == order_queue[order_head])
+  else $error("interval descriptor %p, expected %p", out_desc, order_queue[order_head]);
 
   // ---- Coherent RAM guard ----
   a_row_not_written_while_owed :
@@ -174,6 +218,24 @@ module pa_fft_sva
       read_request |-> owing != '0
                        && NPART_W'(read_addr[PART_W+FOLD_W-1:FOLD_W]) < read_queue[read_head])
   else $error("RAM read outside an owed interval");
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_request |-> read_addr == {expected_part[PART_W-1:0], expected_hyp[HYP_W-1-:FOLD_W]}
+                       && read_slice == 4'(1) << expected_hyp[LANE_W-1-:2])
+  else
+    $error(
+        "read of part %0d row %0d, expected part %0d of hypothesis %0d",
+        read_addr[PART_W+FOLD_W-1:FOLD_W],
+        read_addr,
+        expected_part,
+        expected_hyp
+    );
+
+  a_row_kept_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && !desc_valid && owing == '0 && settle == 5'(SETTLE_CYCLES) |=> write_request)
+  else $error("row dropped with no interval to read");
 
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n) read_request |-> written[read_addr])
@@ -224,6 +286,7 @@ bind pa_fft pa_fft_sva u_fft_sva (
     .write_addr    (write_addr),
     .read_request  (read_request),
     .read_addr     (read_addr),
+    .read_slice    (read_slice),
     .out_desc_valid(spectrum.desc_valid),
     .out_desc      (spectrum.desc),
     .point_valid   (spectrum.point_valid),

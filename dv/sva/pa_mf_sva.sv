@@ -13,6 +13,8 @@ module pa_mf_sva
     input logic                  fifo_push,
     input logic                  fifo_push_used,
     input logic                  fifo_pop,
+    input logic     [      31:0] fifo_push_data,
+    input logic     [      31:0] fifo_head_data,
     input logic                  head_first_pass,
     // Pass records
     input logic                  record_push,
@@ -129,6 +131,37 @@ module pa_mf_sva
 
   sample_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!checking) fifo_pop |-> fifo_count > 0);
+
+  // Entries leave in the order they entered, each exactly once
+  localparam int SHADOW_DEPTH = 8;
+
+  logic [31:0] fifo_shadow  [SHADOW_DEPTH];
+  logic [ 2:0] shadow_write;
+  logic [ 2:0] shadow_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_write <= '0;
+      shadow_read  <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_shadow[shadow_write] <= fifo_push_data;
+        shadow_write              <= shadow_write + 1'b1;
+      end
+      if (fifo_pop) begin
+        shadow_read <= shadow_read + 1'b1;
+      end
+    end
+  end
+
+  sample_fifo_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      fifo_pop |-> shadow_read != shadow_write && fifo_head_data == fifo_shadow[shadow_read])
+  else $error("sample FIFO head %h, expected %h", fifo_head_data, fifo_shadow[shadow_read]);
+
+  sample_fifo_level :
+  assert property (@(posedge clk) disable iff (!checking)
+      32'(3'(shadow_write - shadow_read)) == fifo_count);
 
   record_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!checking)
@@ -306,6 +339,8 @@ bind pa_mf pa_mf_sva u_pa_mf_sva (
     .fifo_push      (fifo_push),
     .fifo_push_used (fifo_push && !in_sample.tag.end_token),
     .fifo_pop       (fifo_pop),
+    .fifo_push_data (32'(in_entry)),
+    .fifo_head_data (32'(fifo_head_bits)),
     .head_first_pass(fifo_head.first_pass),
     .record_push    (pass.record_valid),
     .record_pop     (record_pop),

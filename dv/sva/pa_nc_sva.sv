@@ -35,6 +35,7 @@ module pa_nc_sva
   logic      [NUM_BINS-1:0] bins_seen;
   logic      [   HYP_W-1:0] current_hyp;
   logic                     first_int;
+  logic                     unread;
   logic                     first_of_hyp;
   logic                     last_of_hyp;
   pa_flags_t                in_flags;
@@ -47,12 +48,14 @@ module pa_nc_sva
       point_count <= '0;
       bins_seen   <= '0;
       first_int   <= 1'b0;
+      unread      <= 1'b0;
       in_flags    <= '0;
       current_hyp <= '0;
     end else if (in_desc_valid) begin
       point_count <= '0;
       bins_seen   <= '0;
       first_int   <= in_desc.first_int;
+      unread      <= in_desc.rec.aborted || in_desc.flags.overrun;
       in_flags    <= in_desc.flags;
     end else if (point_valid) begin
       point_count <= point_count + 1'b1;
@@ -81,7 +84,7 @@ module pa_nc_sva
       rows_open <= 1'b0;
       rows_sent <= '0;
     end else if (out_desc_valid) begin
-      rows_open <= !out_desc.rec.aborted;
+      rows_open <= !(out_desc.rec.aborted || out_desc.flags.overrun);
       rows_sent <= '0;
     end else if (row_valid) begin
       rows_sent <= rows_sent + 1'b1;
@@ -100,6 +103,11 @@ module pa_nc_sva
   a_desc_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_desc_valid && point_valid))
   else $error("descriptor and point in one cycle");
+
+  // Only the reader sets OVERRUN, and only on an interval it does not read
+  a_unread_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) point_valid |-> !unread)
+  else $error("point after an aborted or overrun descriptor");
 
   a_hyp_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)

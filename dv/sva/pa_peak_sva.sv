@@ -38,16 +38,20 @@ module pa_peak_sva
   // Row stream
   // --------------------------------------------------------------------------
   // A pass's scan runs from its descriptor to the filling of its entry, and
-  // its 1,024 rows come in hypothesis order.
+  // its 1,024 rows come in hypothesis order. An aborted or overrun
+  // descriptor has no rows and no scan.
   logic           scanning_q;
   logic [HYP_W:0] next_hyp_q;
+  logic           unread;
+
+  assign unread = desc.rec.aborted || desc.flags.overrun;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scanning_q <= 1'b0;
       next_hyp_q <= '0;
     end else begin
-      if (desc_valid && !desc.rec.aborted) begin
+      if (desc_valid && !unread) begin
         scanning_q <= 1'b1;
         next_hyp_q <= '0;
       end else if (scan_done) begin
@@ -60,7 +64,7 @@ module pa_peak_sva
   end
 
   a_scan_alone :
-  assert property (desc_valid && !desc.rec.aborted |-> !scanning_q)
+  assert property (desc_valid && !unread |-> !scanning_q)
   else $error("pass descriptor while a scan is still running");
 
   a_rows_in_scan :
@@ -72,7 +76,7 @@ module pa_peak_sva
   else $error("row out of hypothesis order");
 
   a_no_row_with_desc :
-  assert property (row_valid |-> !(desc_valid && !desc.rec.aborted))
+  assert property (row_valid |-> !(desc_valid && !unread))
   else $error("row in the cycle of a pass descriptor");
 
   a_scan_latency :
@@ -102,6 +106,85 @@ module pa_peak_sva
   a_written_last :
   assert property (written_last |-> written)
   else $error("written_last without written");
+
+  // --------------------------------------------------------------------------
+  // Result FIFO contents
+  // --------------------------------------------------------------------------
+  // A shadow of the entries in descriptor order. An unread entry is complete
+  // at its descriptor, a scanned one when its scan is done. An entry is
+  // written exactly when it and all before it are complete, and leaves with
+  // its own record and flags. An unread report has no peaks and no noise.
+  localparam int SHADOW_DEPTH = 16;
+
+  pa_passrec_t       shadow_rec     [SHADOW_DEPTH];
+  pa_flags_t         shadow_flags   [SHADOW_DEPTH];
+  logic              shadow_unread  [SHADOW_DEPTH];
+  logic              shadow_complete[SHADOW_DEPTH];
+  logic        [3:0] shadow_alloc;
+  logic        [3:0] shadow_commit;
+  logic        [3:0] shadow_read;
+  logic        [3:0] shadow_scan;
+  logic              shadow_ready;
+
+  assign shadow_ready = (shadow_commit != shadow_alloc) && shadow_complete[shadow_commit];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_alloc  <= '0;
+      shadow_commit <= '0;
+      shadow_read   <= '0;
+      shadow_scan   <= '0;
+    end else begin
+      if (desc_valid) begin
+        shadow_rec[shadow_alloc]      <= desc.rec;
+        shadow_flags[shadow_alloc]    <= desc.flags;
+        shadow_unread[shadow_alloc]   <= unread;
+        shadow_complete[shadow_alloc] <= unread;
+        shadow_alloc                  <= shadow_alloc + 1'b1;
+        if (!unread) shadow_scan <= shadow_alloc;
+      end
+      if (scan_done) begin
+        shadow_complete[shadow_scan] <= 1'b1;
+      end
+      if (commit) begin
+        shadow_commit <= shadow_commit + 1'b1;
+      end
+      if (pop) begin
+        shadow_read <= shadow_read + 1'b1;
+      end
+    end
+  end
+
+  a_commit_when_complete :
+  assert property (commit == shadow_ready)
+  else
+    $error(
+        "report written %0s its entry and those before it are complete", commit ? "before" : "after"
+    );
+
+  a_commit_record :
+  assert property (commit |-> commit_rec == shadow_rec[shadow_commit])
+  else $error("written report carries the wrong record");
+
+  a_visible_written :
+  assert property (count == 4'(shadow_commit - shadow_read))
+  else $error("report visible before it is written");
+
+  a_head_record :
+  assert property (head_valid |-> head.rec == shadow_rec[shadow_read]
+                                  && (head.flags & shadow_flags[shadow_read]) == shadow_flags[shadow_read]
+                                  && head.flags.overrun == shadow_flags[shadow_read].overrun)
+  else $error("head report does not match its descriptor");
+
+  a_unread_report :
+  assert property (head_valid && shadow_unread[shadow_read] |->
+      head.flags == shadow_flags[shadow_read] && head.npeaks == '0 && head.peaks == '0
+      && head.noise == '0)
+  else $error("aborted or overrun report with peaks, noise or extra flags");
+
+  a_scan_after_alloc :
+  assert property (scan_done |-> !shadow_complete[shadow_scan] && shadow_scan != shadow_alloc)
+  else $error("scan filled no waiting entry");
 
   // --------------------------------------------------------------------------
   // Job order

@@ -6,7 +6,8 @@ module pa_fft_reader
   import pa_pkg::*;
 #(
     localparam int ROW_ADDR_W = PART_W + FOLD_W,
-    localparam int RAM_SLICES = 4
+    localparam int RAM_SLICES = 4,
+    localparam int DESC_DEPTH = DESC_FIFO_DEPTH
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -33,7 +34,7 @@ module pa_fft_reader
     output pa_desc_t released_desc
 );
 
-  localparam int FIFO_PTR_W = $clog2(DESC_FIFO_DEPTH);
+  localparam int FIFO_PTR_W = $clog2(DESC_DEPTH);
   localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
   localparam int LANE_BITS = 2 * DUMP_W;
   localparam int SLICE_SEL_W = $clog2(RAM_SLICES);
@@ -45,17 +46,18 @@ module pa_fft_reader
   } slot_e;
 
   // ---- State ----
-  pa_desc_t                    desc_fifo        [DESC_FIFO_DEPTH];
+  pa_desc_t                    desc_fifo        [DESC_DEPTH];
   logic     [  FIFO_PTR_W-1:0] push_ptr;
   logic     [  FIFO_PTR_W-1:0] dispatch_ptr;
   logic     [  FIFO_PTR_W-1:0] release_ptr;
   logic     [FIFO_COUNT_W-1:0] queued_count;
   logic     [FIFO_COUNT_W-1:0] pending_count;
   logic                        overrun_sticky;
+  logic                        pass_overrun;
 
   logic     [       BIN_W-1:0] phase;
   slot_e                       slot_kind;
-  logic                        slot_aborted;
+  logic                        slot_skipped;
   logic     [       HYP_W-1:0] hyp;
   logic     [     NPART_W-1:0] npart;
 
@@ -79,24 +81,42 @@ module pa_fft_reader
   logic                        push;
   pa_desc_t                    push_desc;
 
-  assign reading    = (slot_kind == SLOT_HYP) || (slot_kind == SLOT_DESC && !slot_aborted);
+  assign reading    = (slot_kind == SLOT_HYP) || (slot_kind == SLOT_DESC && !slot_skipped);
   assign guard_open = (pending_count == '0) && !reading;
   assign discard    = dump.row_valid && !guard_open;
-  assign push       = dump.desc_valid;
+
+  // ---- Overrun of the pass ----
+  // Once a pass is overrun, its middle intervals are absorbed here and its
+  // last one passes through unread. Only an interval whose every row met an
+  // idle reader is kept for reading, so at most one such interval waits at a
+  // time and the FIFO holds no more than that one and the eight descriptors
+  // that own result entries. Sixteen entries cover these nine and keep the
+  // pointers free-running.
+  logic desc_overrun;
+  logic desc_final;
+  logic desc_skipped;
+
+  assign desc_overrun = dump.desc.flags.overrun || overrun_sticky || discard
+                        || (!dump.desc.first_int && pass_overrun);
+  assign desc_final = dump.desc.last_int || dump.desc.rec.aborted;
+  assign desc_skipped = dump.desc.rec.aborted || desc_overrun;
+  assign push = dump.desc_valid && (desc_final || !desc_overrun);
 
   always_comb begin
     push_desc               = dump.desc;
-    push_desc.flags.overrun = dump.desc.flags.overrun || overrun_sticky || discard;
+    push_desc.flags.overrun = desc_overrun;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_request  <= 1'b0;
       overrun_sticky <= 1'b0;
+      pass_overrun   <= 1'b0;
     end else begin
       write_request <= dump.row_valid && guard_open;
-      if (push) begin
+      if (dump.desc_valid) begin
         overrun_sticky <= 1'b0;
+        pass_overrun   <= desc_overrun;
       end else if (discard) begin
         overrun_sticky <= 1'b1;
       end
@@ -116,14 +136,14 @@ module pa_fft_reader
   logic slot_end;
   logic hyp_last;
   logic dispatch;
-  logic head_aborted;
+  logic head_skipped;
 
   assign slot_end = (phase == BIN_W'(NUM_BINS - 1));
   assign hyp_last = (hyp == HYP_W'(NUM_HYP - 1));
-  assign head_aborted = desc_fifo[dispatch_ptr].rec.aborted;
+  assign head_skipped = desc_fifo[dispatch_ptr].rec.aborted || desc_fifo[dispatch_ptr].flags.overrun;
   assign dispatch     = slot_end && (queued_count != '0)
                         && !(slot_kind == SLOT_HYP && !hyp_last)
-                        && !(slot_kind == SLOT_DESC && !slot_aborted);
+                        && !(slot_kind == SLOT_DESC && !slot_skipped);
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -150,8 +170,8 @@ module pa_fft_reader
       end
       queued_count <= queued_count + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(dispatch);
       pending_count <= pending_count
-                       + FIFO_COUNT_W'(push && !dump.desc.rec.aborted)
-                       - FIFO_COUNT_W'(dispatch && !head_aborted);
+                       + FIFO_COUNT_W'(push && !desc_skipped)
+                       - FIFO_COUNT_W'(dispatch && !head_skipped);
     end
   end
 
@@ -164,7 +184,7 @@ module pa_fft_reader
     if (!rst_n) begin
       phase        <= '0;
       slot_kind    <= SLOT_IDLE;
-      slot_aborted <= 1'b0;
+      slot_skipped <= 1'b0;
       hyp          <= '0;
       npart        <= '0;
     end else begin
@@ -172,12 +192,12 @@ module pa_fft_reader
       if (slot_end) begin
         if (slot_kind == SLOT_HYP && !hyp_last) begin
           hyp <= hyp + 1'b1;
-        end else if (slot_kind == SLOT_DESC && !slot_aborted) begin
+        end else if (slot_kind == SLOT_DESC && !slot_skipped) begin
           slot_kind <= SLOT_HYP;
           hyp       <= '0;
         end else if (dispatch) begin
           slot_kind    <= SLOT_DESC;
-          slot_aborted <= head_aborted;
+          slot_skipped <= head_skipped;
           npart        <= desc_fifo[dispatch_ptr].cfg.npart;
         end else begin
           slot_kind <= SLOT_IDLE;

@@ -210,16 +210,20 @@ module pa_nc
 
   // ---- Pass flags ----
   // The descriptor is handled in step with the points, so the flags of an
-  // interval include every point before it.
+  // interval include every point before it. Flags carry only between the
+  // intervals of one pass that arrive here. When the reader absorbed a pass's
+  // first interval, its last one comes without a first and must not take up
+  // the flags of the pass before.
   logic      [DESC_LAG-1:0] desc_line;
   logic                     desc_now;
   pa_flags_t                sticky;
   pa_flags_t                carried;
   pa_flags_t                forward_flags;
   logic                     forward_valid;
+  logic                     pass_open;
 
   assign desc_now = desc_line[DESC_LAG-1];
-  assign carried  = desc.first_int ? '0 : sticky;
+  assign carried  = (desc.first_int || !pass_open) ? '0 : sticky;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,12 +231,14 @@ module pa_nc
       sticky        <= '0;
       forward_valid <= 1'b0;
       forward_flags <= '0;
+      pass_open     <= 1'b0;
     end else begin
       desc_line     <= {desc_line[DESC_LAG-2:0], spectrum.desc_valid};
       forward_valid <= desc_now && (desc.last_int || desc.rec.aborted);
       if (desc_now) begin
         sticky        <= desc.flags | carried;
         forward_flags <= desc.flags | carried;
+        pass_open     <= !(desc.last_int || desc.rec.aborted);
       end else if (mag_valid && (mag_clamped || cell_clamped)) begin
         sticky.nc_sat <= 1'b1;
       end

@@ -20,7 +20,7 @@ module pa_peak
   // Descriptors
   // --------------------------------------------------------------------------
   // Every descriptor takes a result entry at once. A pass's scan then fills
-  // its entry, and an aborted descriptor's entry is complete as it stands.
+  // its entry. An aborted or overrun entry has no rows and is complete.
   logic             scan_start;
   logic [      3:0] excl_q;
   logic [PTR_W-1:0] slot_q;
@@ -30,7 +30,7 @@ module pa_peak
 
   logic             unused_interval;
 
-  assign scan_start      = cells.desc_valid && !cells.desc.rec.aborted;
+  assign scan_start = cells.desc_valid && !(cells.desc.rec.aborted || cells.desc.flags.overrun);
   assign unused_interval = cells.desc.first_int | cells.desc.last_int;
 
   always_ff @(posedge clk) begin
@@ -174,7 +174,7 @@ module pa_peak
       .alloc         (cells.desc_valid),
       .alloc_rec     (cells.desc.rec),
       .alloc_flags   (cells.desc.flags),
-      .alloc_complete(cells.desc.rec.aborted),
+      .alloc_complete(cells.desc.rec.aborted || cells.desc.flags.overrun),
       .alloc_slot    (alloc_slot),
       .fill          (scan_done),
       .fill_slot     (slot_q),

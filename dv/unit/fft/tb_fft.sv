@@ -64,11 +64,24 @@ module tb_fft;
   // n = 8 n1 + 4 n2 + n3, k = k1 + 2 k2 + 4 k3 and the twiddle
   // W^(n3 (k1 + 2 k2)) rounded to 12 bits. The coherent RAM is a shadow
   // that takes only the rows that the guard must accept.
+  //
+  // A descriptor is overrun when a row was dropped since the previous one
+  // or, unless it opens its pass, when an earlier interval of the pass was
+  // overrun. An overrun middle interval is absorbed. An overrun last
+  // interval passes through unread, as an aborted one does.
+  typedef enum int {
+    DESC_ABSORBED,
+    DESC_UNREAD,
+    DESC_READ
+  } desc_fate_e;
+
   class model_c;
     logic      [DUMP_ROW_W-1:0] shadow          [    ROWS];
     int                         nc_cell         [ NUM_HYP] [NUM_BINS];
     pa_flags_t                  nc_sticky;
+    bit                         nc_pass_open;
     bit                         overrun_pending;
+    bit                         pass_overrun;
     int                         cos_table       [NUM_BINS];
     int                         sin_table       [NUM_BINS];
     int                         errors;
@@ -91,7 +104,9 @@ module tb_fft;
       spectrum_queue.delete();
       cells_queue.delete();
       nc_sticky       = '0;
+      nc_pass_open    = 1'b0;
       overrun_pending = 1'b0;
+      pass_overrun    = 1'b0;
     endfunction
 
     function void fft(input int xr[NUM_BINS], input int xi[NUM_BINS], output int fr[NUM_BINS],
@@ -222,7 +237,7 @@ module tb_fft;
       return data;
     endfunction
 
-    function void push_desc(input pa_desc_t desc);
+    function desc_fate_e push_desc(input pa_desc_t desc);
       interval_c iv;
       pass_c     ps;
       int xr[NUM_BINS], xi[NUM_BINS], fr[NUM_BINS], fi[NUM_BINS];
@@ -230,15 +245,22 @@ module tb_fft;
       logic [DUMP_ROW_W-1:0] row;
       pa_flags_t carried;
       bit saturated;
+      bit overrun;
+      bit final_desc;
+
+      overrun         = desc.flags.overrun || overrun_pending || (!desc.first_int && pass_overrun);
+      final_desc      = desc.last_int || desc.rec.aborted;
+      overrun_pending = 1'b0;
+      pass_overrun    = overrun;
+      if (overrun && !final_desc) return DESC_ABSORBED;
 
       iv                    = new();
       iv.desc               = desc;
-      iv.desc.flags.overrun = desc.flags.overrun || overrun_pending;
-      overrun_pending       = 1'b0;
+      iv.desc.flags.overrun = overrun;
       npart                 = int'(desc.cfg.npart);
       saturated             = 1'b0;
 
-      if (!desc.rec.aborted) begin
+      if (!desc.rec.aborted && !overrun) begin
         for (int h = 0; h < NUM_HYP; h++) begin
           lane = h % NUM_LANES;
           for (int p = 0; p < NUM_BINS; p++) begin
@@ -276,10 +298,12 @@ module tb_fft;
       spectrum_queue.push_back(iv);
 
       // Flags of the pass reach the peak search with the last interval's
-      // descriptor, which leaves before that interval's own cells.
-      carried   = iv.desc.first_int ? '0 : nc_sticky;
-      nc_sticky = iv.desc.flags | carried;
-      if (iv.desc.last_int || iv.desc.rec.aborted) begin
+      // descriptor, which leaves before that interval's own cells. Only
+      // intervals of the same pass that were not absorbed add to them.
+      carried      = (iv.desc.first_int || !nc_pass_open) ? '0 : nc_sticky;
+      nc_sticky    = iv.desc.flags | carried;
+      nc_pass_open = !final_desc;
+      if (final_desc) begin
         ps            = new();
         ps.desc       = iv.desc;
         ps.desc.flags = iv.desc.flags | carried;
@@ -287,28 +311,37 @@ module tb_fft;
         cells_queue.push_back(ps);
       end
       if (saturated) nc_sticky.nc_sat = 1'b1;
+      return (desc.rec.aborted || overrun) ? DESC_UNREAD : DESC_READ;
     endfunction
   endclass
 
-  model_c              model;
+  model_c                 model;
 
   // ---- Counters ----
-  int                  held;
-  int                  open_intervals;
-  int                  errors;
-  int                  intervals_checked;
-  int                  points_checked;
-  int                  rows_checked;
-  int                  passes_checked;
-  int                  overruns_seen;
-  int                  aborts_seen;
+  int                     held;
+  int                     open_intervals;
+  int                     errors;
+  int                     intervals_checked;
+  int                     points_checked;
+  int                     rows_checked;
+  int                     passes_checked;
+  int                     overruns_seen;
+  int                     aborts_seen;
+  int                     absorbed_seen;
+  int                     overrun_reports;
+  int                     finals_outstanding;
+
+  // ---- Spectrum monitor state ----
+  interval_c              current;
+  int                     point_index;
+  bit                     interval_open;
 
   // ---- Scenario state ----
-  logic   [ TAG_W-1:0] tag;
-  logic   [ SEQ_W-1:0] seq;
-  logic   [PASS_W-1:0] pass_number;
-  logic   [       3:0] pass_mag_shift;
-  logic   [       3:0] pass_excl;
+  logic      [ TAG_W-1:0] tag;
+  logic      [ SEQ_W-1:0] seq;
+  logic      [PASS_W-1:0] pass_number;
+  logic      [       3:0] pass_mag_shift;
+  logic      [       3:0] pass_excl;
 
   // ---- Driver ----
   // Inputs change on the falling edge with blocking assignments, so that a
@@ -339,27 +372,42 @@ module tb_fft;
     end
   endtask
 
+  // A descriptor that ends a pass owns a result entry, so no more than
+  // eight of them are on their way to the peak search, as the control's
+  // reservation keeps it.
   task automatic wait_room();
     int waited = 0;
-    while (held >= DESC_FIFO_DEPTH - 1) begin
+    while (finals_outstanding >= RESULT_DEPTH) begin
       @(negedge clk);
       waited++;
       if (waited > IDLE_TIMEOUT) begin
-        $error("descriptor FIFO never drained");
+        $error("pass descriptors never left");
         $finish;
       end
     end
   endtask
 
+  // The reader frees the coherent RAM a few cycles before the last point of
+  // an interval leaves, which the points do not show. A row due in that
+  // window waits until the last point is out, so that the model knows
+  // whether it is taken.
+  task automatic wait_not_ending();
+    while (open_intervals == 1 && interval_open && point_index >= POINTS - 64) @(negedge clk);
+  endtask
+
   // A whole interval of rows; rows met by a pending interval are dropped by
   // the design, so the model keeps its shadow unchanged and flags overrun.
-  task automatic write_rows(int npart, int mode);
+  task automatic write_rows(int npart, int mode, int max_gap = 40);
     logic [DUMP_ROW_W-1:0] tone;
     logic [DUMP_ROW_W-1:0] data;
     int                    gap;
     tone = model.make_row(0, '0);
     for (int p = 0; p < npart; p++) begin
       for (int f = 0; f < NUM_FOLDS; f++) begin
+        if (open_intervals == 1 && interval_open && point_index >= POINTS - 64) begin
+          dump.row_valid = 1'b0;
+          wait_not_ending();
+        end
         data = model.make_row(mode, tone);
         model.write_row(p, f, data, open_intervals != 0);
         dump.row_valid = 1'b1;
@@ -368,7 +416,7 @@ module tb_fft;
         dump.row_data  = data;
         @(negedge clk);
         gap = ($urandom_range(3) == 0) ? $urandom_range(3) : 0;
-        if (f == NUM_FOLDS - 1) gap += $urandom_range(40);
+        if (f == NUM_FOLDS - 1) gap += $urandom_range(max_gap);
         if (gap > 0) begin
           dump.row_valid = 1'b0;
           wait_cycles(gap);
@@ -401,10 +449,15 @@ module tb_fft;
   endfunction
 
   task automatic push_desc(pa_desc_t desc);
-    wait_room();
-    model.push_desc(desc);
-    held++;
-    if (!desc.rec.aborted) open_intervals++;
+    desc_fate_e fate;
+    if (desc.last_int || desc.rec.aborted) begin
+      wait_room();
+      finals_outstanding++;
+    end
+    fate = model.push_desc(desc);
+    if (fate != DESC_ABSORBED) held++;
+    if (fate == DESC_READ) open_intervals++;
+    if (fate == DESC_ABSORBED) absorbed_seen++;
     if (desc.rec.aborted) aborts_seen++;
     dump.desc_valid = 1'b1;
     dump.desc       = desc;
@@ -481,9 +534,9 @@ module tb_fft;
     clean_pass(1);
   endtask
 
-  // Rows of the next interval meet an interval that waits for its reads or
-  // is being read. They are dropped, the next descriptor is flagged, and
-  // the two intervals are read back to back.
+  // Rows of the next interval meet an interval that is being read. They are
+  // dropped, the middle interval is absorbed and the last one passes unread
+  // with OVERRUN.
   task automatic scenario_overrun();
     int np;
     new_job();
@@ -504,8 +557,9 @@ module tb_fft;
 
   task automatic reset_model();
     model.reset();
-    held           = 0;
-    open_intervals = 0;
+    held               = 0;
+    open_intervals     = 0;
+    finals_outstanding = 0;
   endtask
 
   // Reset in the middle of a read, then a row in the first cycle after it.
@@ -559,11 +613,35 @@ module tb_fft;
     overruns_seen++;
   endtask
 
-  // ---- Spectrum monitor ----
-  interval_c current;
-  int        point_index;
-  bit        interval_open;
+  // Intervals of a few hundred cycles, far shorter than a read: a pass's
+  // first interval may be read, the rest of the pass is overrun. Some passes
+  // start on an idle reader, some jobs end in an abort.
+  task automatic scenario_short(int passes);
+    int intervals;
+    int np;
+    for (int count = 0; count < passes; count++) begin
+      if ($urandom_range(3) == 0) new_job();
+      new_pass();
+      intervals = $urandom_range(6, 2);
+      if ($urandom_range(3) == 0) wait_fft_idle();
+      for (int k = 0; k < intervals; k++) begin
+        np = random_npart();
+        write_rows(np, $urandom_range(3), 8);
+        if (k > 0 && $urandom_range(9) == 0) begin
+          push_desc(make_desc(np, 1'b0, 1'b1, 1'b1));
+          new_job();
+          break;
+        end
+        push_desc(make_desc(np, k == 0, k == intervals - 1, 1'b0));
+      end
+      if ($urandom_range(5) == 0) begin
+        abort_burst(1);
+        new_job();
+      end
+    end
+  endtask
 
+  // ---- Spectrum monitor ----
   always @(posedge clk) begin
     if (!rst_n) begin
       interval_open = 1'b0;
@@ -581,7 +659,7 @@ module tb_fft;
             $error("interval descriptor %p, expected %p", spectrum.desc, current.desc);
             errors++;
           end
-          interval_open = !current.desc.rec.aborted;
+          interval_open = !(current.desc.rec.aborted || current.desc.flags.overrun);
           point_index   = 0;
         end
       end
@@ -630,11 +708,13 @@ module tb_fft;
         end else begin
           pass_expected = model.cells_queue.pop_front();
           passes_checked++;
+          finals_outstanding--;
+          if (pass_expected.desc.flags.overrun) overrun_reports++;
           if (cells.desc !== pass_expected.desc) begin
             $error("cell descriptor %p, expected %p", cells.desc, pass_expected.desc);
             errors++;
           end
-          rows_open = !pass_expected.desc.rec.aborted;
+          rows_open = !(pass_expected.desc.rec.aborted || pass_expected.desc.flags.overrun);
           row_index = 0;
         end
       end
@@ -679,6 +759,8 @@ module tb_fft;
     passes_checked    = 0;
     overruns_seen     = 0;
     aborts_seen       = 0;
+    absorbed_seen     = 0;
+    overrun_reports   = 0;
     tag               = '0;
     seq               = '0;
     pass_number       = '0;
@@ -699,11 +781,13 @@ module tb_fft;
       "abort":   scenario_abort();
       "overrun": scenario_overrun();
       "reset":   scenario_reset();
+      "short":   scenario_short(40);
       "random": begin
         scenario_basic();
         scenario_abort();
         scenario_overrun();
         scenario_random(6);
+        scenario_short(10);
       end
       default: begin
         $error("unknown test %s", test_name);
@@ -725,9 +809,9 @@ module tb_fft;
     wait_cycles(50);
 
     $display(
-        "%0d intervals, %0d points, %0d passes, %0d rows, %0d aborted, %0d overruns, %0d cycles",
+        "%0d intervals, %0d points, %0d passes, %0d rows, %0d aborted, %0d overruns, %0d absorbed, %0d overrun reports, %0d cycles",
         intervals_checked, points_checked, passes_checked, rows_checked, aborts_seen,
-        overruns_seen, cycle);
+        overruns_seen, absorbed_seen, overrun_reports, cycle);
     errors += model.errors;
     if (errors == 0 && points_checked > 0 && rows_checked > 0) begin
       $display("TEST PASSED");

@@ -8,3 +8,5 @@ TESTS += fft:overrun:3:default
 TESTS += fft:reset:4:default
 TESTS += fft:random:5:default
 TESTS += fft:random:6:default
+TESTS += fft:short:7:default
+TESTS += fft:short:8:default

@@ -50,7 +50,7 @@ module tb_peak;
     report       = '0;
     report.rec   = desc.rec;
     report.flags = desc.flags;
-    if (desc.rec.aborted) return report;
+    if (desc.rec.aborted || desc.flags.overrun) return report;
 
     // Row maxima, lowest bin on a tie
     noise = 0;
@@ -286,7 +286,20 @@ module tb_peak;
     desc.first_int      = 1'($urandom());
     desc.last_int       = 1'b1;
     desc.flags          = 4'($urandom());
+    desc.flags.overrun  = aborted && desc.flags.overrun;
     return desc;
+  endfunction
+
+  // An overrun pass comes as its descriptor alone, with no rows
+  function automatic pa_desc_t overrun_desc(int pass, bit last);
+    pa_desc_t desc;
+    desc               = random_desc(pass, last, 1'b0);
+    desc.flags.overrun = 1'b1;
+    return desc;
+  endfunction
+
+  function automatic bit pick_overrun();
+    return (test_name == "overrun") ? ($urandom_range(0, 1) == 0) : ($urandom_range(0, 7) == 0);
   endfunction
 
   // A job has passes, and may end early with an aborted report. Aborted
@@ -309,7 +322,11 @@ module tb_peak;
         1:       spacing = $urandom_range(17, 24);
         default: spacing = 16;
       endcase
-      send_pass(random_desc(p, last, 1'b0), spacing);
+      if (pick_overrun()) begin
+        send_desc(overrun_desc(p, last));
+      end else begin
+        send_pass(random_desc(p, last, 1'b0), spacing);
+      end
     end
     if (abort) begin
       if ($urandom_range(0, 1) != 0) repeat ($urandom_range(0, 30)) cycle();
@@ -328,7 +345,11 @@ module tb_peak;
     send_desc(random_desc(1, 1'b1, 1'b1));
     seq++;
     for (int j = 0; j < RESULT_DEPTH + 2; j++) begin
-      send_desc(random_desc(0, 1'b1, 1'b1));
+      if (pick_overrun()) begin
+        send_desc(overrun_desc(0, 1'b1));
+      end else begin
+        send_desc(random_desc(0, 1'b1, 1'b1));
+      end
       seq++;
     end
   endtask

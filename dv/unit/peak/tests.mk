@@ -9,3 +9,5 @@ TESTS += peak:random:1:default
 TESTS += peak:random:2:default
 TESTS += peak:ties:3:default
 TESTS += peak:abort:4:default
+TESTS += peak:overrun:5:default
+TESTS += peak:overrun:6:default
