@@ -296,6 +296,18 @@ module pa_ctrl_regs
   logic      refusal;
   pa_error_e refusal_code;
 
+  // A report that becomes visible in the cycle of a pop was never readable,
+  // so that pop finds the FIFO empty.
+  logic      head_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_seen_q <= 1'b0;
+    end else begin
+      head_seen_q <= results.head_valid;
+    end
+  end
+
   assign command = write_now && target_q == TARGET_CMD && strb_q[0];
   assign cmd_pop = command && wdata_q[CMD_POP];
   assign cmd_flush = command && wdata_q[CMD_FLUSH];
@@ -303,7 +315,7 @@ module pa_ctrl_regs
 
   // POP, then FLUSH, then SUBMIT. The submit sees the queue after a start
   // and a flush of the same cycle.
-  assign pop_refused = cmd_pop && !results.head_valid;
+  assign pop_refused = cmd_pop && !(results.head_valid && head_seen_q);
   assign submit_full = cmd_submit && queue_kept == QUEUE_W'(JOB_QUEUE_DEPTH);
   assign submit_absent = cmd_submit && !submit_full && staged_absent;
   assign submit_range = cmd_submit && !submit_full && !staged_absent && staged_out_of_range;
@@ -348,8 +360,8 @@ module pa_ctrl_regs
   assign port_write      = write_now && target_q == TARGET_PORT && !bank_busy;
 
   assign jobs.abort      = abort_accepted;
-  assign jobs.result_pop = cmd_pop && results.head_valid;
-  assign results.pop     = cmd_pop && results.head_valid;
+  assign jobs.result_pop = cmd_pop && !pop_refused;
+  assign results.pop     = cmd_pop && !pop_refused;
 
   // ---- Code buffer writes ----
   logic                   code_write_q;
