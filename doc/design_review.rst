@@ -29,17 +29,17 @@ DR-3   BPSK(10), K = 1, 20 code steps, the host not  High      The job's sample 
        reading. A held pass starts off the code                pass starts at the first interval boundary
        grid, and 30% of the code is never searched.            after an entry is free and its window has been
                                                                loaded for that boundary.
-DR-4   A C/A job and a direct-BOC job on one port    Medium    Two tap banks per port. A job names its bank    back_to_back_jobs (two
-       share one filter, so one of them loses power            and carries its pre-sum and output shift. A     banks), errors (refusal).
-       or folds in noise.                                      write to a bank in use is refused with          The C/A and direct-BOC
-                                                               BANK_BUSY.                                      pair is not yet covered.
+DR-4   A C/A job and a direct-BOC job on one port    Medium    Two tap banks per port. A job names its bank    ca_then_boc,
+       share one filter, so one of them loses power            and carries its pre-sum and output shift. A     back_to_back_jobs (two
+       or folds in noise.                                      write to a bank in use is refused with          banks), errors (refusal)
+                                                               BANK_BUSY.
 DR-5   Tags 12 then 3, or 255 then 0. Reports leave  Medium    Each job gets a 3-bit sequence number at its    abort_queued (tags 0x42
        in order, yet an order check on tags fails.             start. The order invariant uses it, and tags    then 0x41) and the
                                                                are payload.                                    sequence check of every
                                                                                                                test
-DR-6   E1 direct BOC with four periods per interval  High      The cap is dropped. Filter sums saturate at     errors (acceptance). The
-       is refused by a 4,095-sample cap on a                   plus and minus 32,767 and set ACC_SAT.          saturation case is not yet
-       partial.                                                                                                covered.
+DR-6   E1 direct BOC with four periods per interval  High      The cap is dropped. Filter sums saturate at     boc_saturation,
+       is refused by a 4,095-sample cap on a                   plus and minus 32,767 and set ACC_SAT.          errors (acceptance)
+       partial.
 DR-7   P = 13, dump shift 2, a 55 dB-Hz satellite.   High      The dump saturates to plus and minus 127 and    strong_signal
        Dumps above 127 wrap, and the strongest                 sets DUMP_CLIP.
        satellite is spread across the bins.

@@ -491,10 +491,11 @@ report's START gives the pass's first selection.
 ---------
 
 A write of ABORT.SEQ is accepted when a job is RUNNING with that sequence
-number. Otherwise, and also when the job's last selection is scheduled in the
-same cycle or the cycle before, it is refused with ABORT_SEQ and the job goes
-on. After an accepted
-abort the next selection of the job's port is the end token. It carries no
+number, and is otherwise refused with ABORT_SEQ. After an accepted abort the
+next selection of the job's port to be scheduled is the end token. A selection
+is scheduled up to four cycles after the strobe of the last input sample of
+its group, so the end token can be a selection whose strobe came just before
+the write. It carries no
 sample, and it ends the job with an aborted report. A waiting job without a
 reserved entry sends its end token at the first selection after an entry is
 reserved. The aborted report gives the number of the pass that was running or
@@ -567,11 +568,16 @@ Where two requests meet on one resource, the outcome is as follows.
   start.
 * A flush in the cycle in which the head job starts drops the rest of the
   queue, and the started job runs.
-* An abort in the cycle of the job's last selection, or the cycle after it, is
-  refused, and the job ends normally.
+* An abort whose access cycle lies within four cycles of the strobe of the
+  job's last selection may meet that selection as it is scheduled, and the
+  order is free. Either the abort is accepted and that selection becomes the
+  end token, so that the job ends with an aborted report, or the abort is
+  refused with ABORT_SEQ and the job ends normally. pslverr tells the host
+  which.
 * An abort of a waiting job is accepted, and its end token waits for an entry.
 * A pop in the cycle in which a report enters the FIFO pops the old head, and
-  is refused if the FIFO was empty.
+  is refused if the FIFO was empty, because the new report could not yet be
+  read.
 * A write of IRQ_STATUS in the cycle in which the same bit is set leaves it
   set.
 

@@ -21,6 +21,8 @@ Top level               tb_top.sv             Clock, reset, ADC drivers, watchdo
 Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host drives
 APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
 Tests                   pa_tb_tests.svh       One task per test, with shared helpers
+More tests              pa_tb_tests_more.svh  Mixed modes, grids, collisions, overrun, reset timings
+Cover points            pa_tb_coverage.svh    Covergroups of jobs, reports, refusals and collisions
 Utilities               pa_tb_util.svh        Error log, random numbers, sample streams, blanking
 Codes                   pa_tb_codes.svh       GPS C/A, random and tiered codes
 Plant                   pa_tb_plant.svh       Satellites, noise, quantizer, interference bursts
@@ -76,6 +78,12 @@ within one selection spacing of the abort. Where a test places a satellite,
 the top peak must lie within one hypothesis and one bin of the position that
 the plant's geometry gives.
 
+An overrun report (section 9 of the interface specification) is accepted with
+its flag, and must then carry no peaks and a zero NOISE, with START and BLANKED
+as the model gives them. Its cells are not compared, and its saturation flags
+are not checked, because the specification leaves them undefined. The model
+still replays the pass, so that the passes after it stay in step.
+
 A test ends with the line ``TEST name PASSED`` or ``TEST name FAILED (n
 errors)``, and a failed test ends the simulation with a fatal error. A cycle
 watchdog fails a test that hangs.
@@ -85,7 +93,7 @@ watchdog fails a test that hangs.
 
 The features of the interface specification and the tests that cover them are
 given in the following table. A cover point is a condition that the test
-reaches and checks. The tests do not yet collect them in covergroups.
+reaches and checks. The covergroups of section 2.1 collect the main ones.
 
 =============================== ===================== =========================================================
 Feature                         Test                  Cover points
@@ -124,7 +132,95 @@ Side-band BOC(1,1)              sideband              lobes alternate over K = 2
                                                       satellite found
 Blanking                        blanking              threshold and hold, BLANKED, BLANK_COUNT; bursts pass
                                                       unblanked in the minimal build
+C/A then direct BOC on one port ca_then_boc           GPS C/A at BPSK(1) with pre-sum 8, P = 10 and a 16-tap
+                                                      1 MHz bank, then an E1-like 4,092-chip direct-BOC job
+                                                      at 6.138 Msps, P = 14, on the other bank; BANK_BUSY for
+                                                      the running and the queued job's bank with the bank
+                                                      read back unchanged, the first bank free once the
+                                                      second job runs; ABSENT in the minimal build
+Filter-sum saturation           boc_saturation        direct BOC, four periods of 4,092 chips at P = 8
+                                                      accepted, an 83 dB-Hz satellite sets ACC_SAT with the
+                                                      model agreeing; the minimal build sees ABSENT and runs
+                                                      four periods of 10,230 chips in BPSK(1) mode instead
+Pre-sum above 1                 presum_ca             two GPS C/A satellites, pre-sum 4 with 12 taps (P = 11)
+                                                      and pre-sum 2 with 24 taps (P = 12, K = 2)
+Code and Doppler grid           grid_steps            two code steps by two Doppler steps with CARR_STEP,
+                                                      CDOPP_START and CDOPP_STEP set, passes in order and back
+                                                      to back, satellites found in passes 1 and 2
+Peak count                      sparse_peaks          noise rounded to zero, passes with none, one and two
+                                                      satellites report one, two and three peaks, X = 15
+Same-cycle requests             collisions            the rules of section 8 swept over the cycles around
+                                                      each event (section 2.2)
+Short intervals                 overrun_short         OVERRUN on passes of a 1,023-chip code at the BPSK(10)
+                                                      rate, K = 5 side-band job aborted in pass 2, K = 1 passes
+                                                      back to back, a normal job after them
+Reset at each activity          reset_each_build      reset at a partial dump, during an FFT and during the
+                                                      peak search, each with a read or write and strobes in
+                                                      the first cycle and a job checked afterwards
 =============================== ===================== =========================================================
+
+2.1 Covergroups
+---------------
+
+The covergroups of ``pa_tb_coverage.svh`` are declared in the testbench module,
+because the coverage data names a covergroup inside a class differently from
+its source. They are sampled once when a test passes, from every accepted job,
+every report read and every refusal code read, and from the collision trials
+as they run. Their bins are given in the following table, and every bin must
+be hit in the merged coverage of the test list.
+
+==================== ============== ====================================================
+Covergroup           Cover point    Bins
+==================== ============== ====================================================
+pa_tb_job_cg         cp_mode        BPSK(10), BPSK(1), direct BOC, side-band BOC
+pa_tb_job_cg         cp_npart       P = 8 to 16, one bin each
+pa_tb_job_cg         cp_intervals   K = 1, 2 to 4, 5 or more
+pa_tb_job_cg         cp_presum      PRESUM = 0 to 3, one bin each
+pa_tb_job_cg         cp_bank        tap bank 0 and 1
+pa_tb_job_cg         cp_excl        X = 0, 1 to 3, 4 to 15
+pa_tb_job_cg         cp_passes      one pass, several passes
+pa_tb_job_cg         mode_bank      cross of mode and tap bank
+pa_tb_report_cg      cp_npeaks      NPEAKS = 0 to 4, one bin each
+pa_tb_report_cg      flags          LAST, ABORTED, OVERRUN, ACC_SAT, DUMP_CLIP and NC_SAT
+                                    seen set, one cover point each
+pa_tb_error_cg       cp_code        each error code of section 8
+pa_tb_collision_cg   cp_kind        submit and flush at the head start, abort at the last
+                                    selection and the cycle after, pop at a report's
+                                    entry with the FIFO empty and with a report held,
+                                    IRQ_STATUS write at JOB_DONE
+==================== ============== ====================================================
+
+2.2 Collision sweeps
+--------------------
+
+A host cannot place a write in the cycle of an engine event from the bus alone,
+so each rule is provoked by repeating a short scenario with the write moved by
+one cycle at a time around the event. The testbench times its writes by cycle
+and reads the events it aims at from the top's unit interfaces (the sequencer's
+start command to the front end, the front end's selections, the cell rows and
+the result FIFO write), as the cell monitor does. Every trial's outcome is
+checked, the outcomes must change exactly once along the sweep, and the change
+must lie at the cycle given in the following table. Where the specification
+leaves the order free, any change inside the free window is accepted, and the
+outcome of each trial must still be consistent (an accepted abort ends the job
+with an aborted report, a refused one lets it end normally).
+
+========================================= ===================== ==============================
+Rule                                      Event                 Later outcome from offset
+========================================= ===================== ==============================
+Abort at the last selection or after it   strobe of the last    0 to 5 (refused, normal end),
+                                          selection             either outcome from 0 to 4
+Pop at a report's entry, FIFO empty       result FIFO write     1 (accepted, report popped)
+Pop at a report's entry, report held      result FIFO write     every offset pops the old head
+IRQ_STATUS write at JOB_DONE              result FIFO write     1 (bit cleared)
+Submit at the head start                  start command         -1 or 0 (accepted)
+Flush at the head start                   start command         -1 or 0 (started job runs)
+========================================= ===================== ==============================
+
+The start command may follow the queue's start by one cycle, so submit and
+flush may change at offset -1 or 0, and must change at the same offset. The
+error bit of IRQ_STATUS is not swept, because a single host cannot make a
+refused access and a write of IRQ_STATUS in one cycle.
 
 3 Corner cases
 ==============
@@ -145,6 +241,8 @@ Secondary chip change inside an interval           tiered_code           25 x 4,
 Abort mid-pass with a job queued                   abort_queued          aborted report of pass 1, next job checked
 Reset mid-pass with a job queued                   reset_mid_pass        access and strobe in the first cycle after it
 Direct-BOC side peaks inside the exclusion zone    boc_direct            no reported peak within 3 of the main peak
+Reset at a dump, an FFT and the peak search        reset_each_build      a job running and one queued at each reset
+Abort of a pass of an overrun job                  overrun_short         aborted report after two overrun reports
 ================================================== ===================== ================================================
 
 The 4-ms interval of the tiered case runs at the BPSK(10) rate, where a
@@ -183,13 +281,22 @@ choice.
   expected to reset to zero. Bits outside the fields of the staging registers
   are not checked.
 * An aborted report's START is checked to lie within one selection spacing of
-  the abort, not at an exact index.
+  the abort, not at an exact index, and at most one index before the strobe
+  that precedes the abort, since a selection is scheduled up to four cycles
+  after its strobe.
+* The cycle of a selection is the cycle of the strobe that completes its
+  group, since no other cycle of it is visible at the ports.
+* A report enters the result FIFO in the cycle of the FIFO write on the result
+  interface, and JOB_DONE is set in that same cycle.
+* The saturation flags of an overrun report are not checked.
 
 6 Not yet covered
 =================
 
-The following items have no test yet: filter-sum saturation (ACC_SAT) with a
-long partial, pre-sum above 1, code Doppler steps, Doppler steps
-within a job, a C/A job and a direct-BOC job back to back on one port, the
-detection and implementation-loss targets over 40 seeded trials, collisions of
-requests in one cycle (section 8) and random initial state.
+The following items have no test in the test list: the detection and
+implementation-loss targets over 40 seeded trials, which have their own make
+target (``make targets``), the port-level cycle of a job's start (the collision
+sweeps time it from the start command, which may lag it by one cycle), and a
+refused access in the same cycle as a write of IRQ_STATUS.ERROR, which one host
+cannot make. Every run of the test list starts the design from random register
+and memory values drawn from its seed.

@@ -15,6 +15,8 @@ class pa_tb_host;
   int                        ntaps_shadow[    NUM_PORTS] [   NUM_BANKS];
   int                        last_waits;
   longint                    last_done;
+  pa_tb_job                  submitted   [            $];
+  int                        error_codes [            $];
 
   // ---- Report reader state ----
   bit                        reader_on;
@@ -46,14 +48,38 @@ class pa_tb_host;
   endfunction
 
   // ---- Bus transfer ----
-  // Inputs change on the falling edge, and outputs are read at the rising
-  // edge that completes the transfer. The select drops just after that edge
-  // so that a following transfer can start at the next falling edge.
   task transfer(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
                 input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
-    int waits = 0;
     bus_lock.get(1);
     @(negedge bus.clk);
+    transfer_body(write, address, data, strobe, read_data, error);
+    bus_lock.put(1);
+  endtask
+
+  // Transfer whose access phase is sampled by the edge that ends cycle
+  // `at_cycle`, the cycle numbering of the recorded strobes. The bus is taken
+  // early, so the report reader cannot delay it.
+  task transfer_at(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
+                   input longint at_cycle, output bit [31:0] read_data, output bit error,
+                   input bit [3:0] strobe = 4'hF);
+    bus_lock.get(1);
+    @(negedge bus.clk);
+    if (bus.cycle > at_cycle - 1)
+      pa_tb_log::error($sformatf("transfer for cycle %0d asked at cycle %0d", at_cycle, bus.cycle));
+    while (bus.cycle < at_cycle - 1) @(negedge bus.clk);
+    transfer_body(write, address, data, strobe, read_data, error);
+    if (last_done - 1 != at_cycle)
+      pa_tb_log::error($sformatf("transfer for cycle %0d took cycle %0d", at_cycle, last_done - 1));
+    bus_lock.put(1);
+  endtask
+
+  // Inputs change on the falling edge, and outputs are read at the rising
+  // edge that completes the transfer. The select drops just after that edge
+  // so that a following transfer can start at the next falling edge. The
+  // caller holds the bus and starts at a falling edge.
+  task transfer_body(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
+                     input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
+    int waits = 0;
     bus.psel    = 1'b1;
     bus.penable = 1'b0;
     bus.pwrite  = write;
@@ -83,9 +109,16 @@ class pa_tb_host;
     #1;
     bus.psel    = 1'b0;
     bus.penable = 1'b0;
-    last_waits = waits;
-    last_done  = bus.cycle;
-    bus_lock.put(1);
+    last_waits  = waits;
+    last_done   = bus.cycle;
+  endtask
+
+  // Write at a given cycle, with the shadows kept
+  task write_at(input bit [ADDR_W-1:0] address, input bit [31:0] data, input longint at_cycle,
+                output bit error);
+    bit [31:0] ignored;
+    transfer_at(1'b1, address, data, at_cycle, ignored, error);
+    if (!error) shadow_write(address, data, 4'hF);
   endtask
 
   task write(input bit [ADDR_W-1:0] address, input bit [31:0] data, output bit error,
@@ -127,6 +160,7 @@ class pa_tb_host;
     if (!write && value != 0)
       pa_tb_log::error($sformatf("%s: refused read returns %h", what, value));
     read_ok(REG_ERROR, value);
+    error_codes.push_back(value[3:0]);
     if (value[3:0] != code)
       pa_tb_log::error($sformatf("%s: ERROR reads %0d, expected %0d", what, value[3:0], code));
   endtask
@@ -153,6 +187,12 @@ class pa_tb_host;
         end
       end
     end
+  endfunction
+
+  function bit [31:0] tap_word(int port, int bank, int w);
+    bit [31:0] word;
+    for (int b = 0; b < 4; b++) word[8*b+:8] = tap_shadow[port][bank][4*w+b];
+    return word;
   endfunction
 
   // ---- Loading ----
@@ -187,18 +227,35 @@ class pa_tb_host;
   // Writes the staging registers and submits. An accepted job is handed to
   // the scoreboard with the code and taps it will use.
   task submit(input pa_tb_job job, output bit accepted, output int code);
+    bit error;
+    stage(job);
+    write(REG_CMD, 32'h1 << CMD_SUBMIT, error);
+    settle_submit(job, error, accepted, code);
+  endtask
+
+  task stage(input pa_tb_job job);
     bit [ADDR_W-1:0] address[12];
     bit [      31:0] data   [12];
-    bit              error;
-    bit [      31:0] value;
     job.staging(address, data);
     foreach (address[r]) write_ok(address[r], data[r]);
-    write(REG_CMD, 32'h1 << CMD_SUBMIT, error);
+  endtask
+
+  // Submit of a staged job at a given cycle
+  task submit_at(input pa_tb_job job, input longint at_cycle, output bit accepted, output int code);
+    bit        error;
+    bit [31:0] ignored;
+    transfer_at(1'b1, REG_CMD, 32'h1 << CMD_SUBMIT, at_cycle, ignored, error);
+    settle_submit(job, error, accepted, code);
+  endtask
+
+  task settle_submit(input pa_tb_job job, input bit error, output bit accepted, output int code);
+    bit [31:0] value;
     accepted = !error;
     code     = 0;
     if (error) begin
       read_ok(REG_ERROR, value);
       code = value[3:0];
+      error_codes.push_back(code);
       return;
     end
     job.code = new[job.code_len];
@@ -206,6 +263,7 @@ class pa_tb_host;
     job.ntaps_m1 = ntaps_shadow[job.port][job.tap_bank];
     for (int t = 0; t < MAX_TAPS; t++) job.taps[t] = $signed(tap_shadow[job.port][job.tap_bank][t]);
     pa_tb_log::info($sformatf("cycle %0d submitted %s", bus.cycle, job.describe()));
+    submitted.push_back(job.copy());
     scoreboard.add_job(job.copy());
   endtask
 
@@ -226,12 +284,24 @@ class pa_tb_host;
     accepted = !error;
     if (accepted) begin
       scoreboard.note_abort(seq, streams[port].size());
-      pa_tb_log::info($sformatf(
-                      "cycle %0d abort of seq %0d accepted at index %0d",
-                      bus.cycle,
-                      seq,
-                      streams[port].size()
-                      ));
+      pa_tb_log::info(
+          $sformatf(
+          "cycle %0d abort of seq %0d accepted at index %0d", bus.cycle, seq, streams[port].size()
+          ));
+    end
+  endtask
+
+  // Abort at a given cycle
+  task abort_at(input int seq, input int port, input longint at_cycle, output bit accepted);
+    bit        error;
+    bit [31:0] ignored;
+    transfer_at(1'b1, REG_ABORT, seq, at_cycle, ignored, error);
+    accepted = !error;
+    if (accepted) begin
+      scoreboard.note_abort(seq, streams[port].size());
+      pa_tb_log::info(
+          $sformatf(
+          "cycle %0d abort of seq %0d accepted at index %0d", at_cycle, seq, streams[port].size()));
     end
   endtask
 

@@ -27,6 +27,7 @@ class pa_tb_cell_monitor;
       pa_tb_log::error($sformatf("cell interface valid is unknown at cycle %0d", cycle));
       return;
     end
+    if (desc_valid && current != null && current.desc.flags.overrun) current = null;
     if (desc_valid) begin
       if (current != null)
         pa_tb_log::error($sformatf(
@@ -43,6 +44,15 @@ class pa_tb_cell_monitor;
         capture.done_cycle = cycle;
         finished.push_back(capture);
         current = null;
+      end else if (desc.flags.overrun) begin
+        // The cells of an overrun pass carry no meaning. Any rows that follow
+        // are taken into the same capture, which is queued at once.
+        current            = new();
+        current.desc       = desc;
+        current.rows       = 0;
+        current.desc_cycle = cycle;
+        current.done_cycle = cycle;
+        finished.push_back(current);
       end else if (desc.last_int) begin
         current            = new();
         current.desc       = desc;
@@ -63,12 +73,13 @@ class pa_tb_cell_monitor;
       if (row_hyp != current.rows)
         pa_tb_log::error(
             $sformatf("cell row %0d at cycle %0d, expected row %0d", row_hyp, cycle, current.rows));
-      for (int b = 0; b < NUM_BINS; b++)
-      current.cells[current.rows*NUM_BINS+b] = row_cells[b*CELL_W+:CELL_W];
+      if (current.rows < NUM_HYP)
+        for (int b = 0; b < NUM_BINS; b++)
+        current.cells[current.rows*NUM_BINS+b] = row_cells[b*CELL_W+:CELL_W];
       current.rows++;
       if (current.rows == NUM_HYP) begin
         current.done_cycle = cycle;
-        finished.push_back(current);
+        if (!current.desc.flags.overrun) finished.push_back(current);
         current = null;
       end
     end
@@ -90,19 +101,21 @@ endclass
 
 // ---- Scoreboard ----
 class pa_tb_scoreboard;
-  pa_tb_job          pending       [        $];
+  pa_tb_job          pending             [        $];
   pa_tb_job_context  current;
-  pa_tb_job_context  history       [        $];
+  pa_tb_job_context  history             [        $];
   pa_tb_cell_monitor monitor;
-  pa_tb_stream       streams       [NUM_PORTS];
-  pa_tb_blanker      blankers      [NUM_PORTS];
+  pa_tb_stream       streams             [NUM_PORTS];
+  pa_tb_blanker      blankers            [NUM_PORTS];
   int                next_seq;
   int                reports;
   int                cells_checked;
-  pa_tb_report       all_reports   [        $];
-  pa_tb_pass_result  all_results   [        $];
+  pa_tb_report       all_reports         [        $];
+  pa_tb_pass_result  all_results         [        $];
   longint            worst_latency;
   longint            pending_aborts[int];
+  int                overruns;
+  int                skipped;
 
   function new(pa_tb_cell_monitor monitor, pa_tb_stream streams[NUM_PORTS],
                pa_tb_blanker blankers[NUM_PORTS]);
@@ -115,8 +128,10 @@ class pa_tb_scoreboard;
   function void reset();
     pending.delete();
     history.delete();
-    current       = null;
-    next_seq      = 0;
+    current  = null;
+    next_seq = 0;
+    overruns = 0;
+    skipped  = 0;
     pending_aborts.delete();
     worst_latency = 0;
   endfunction
@@ -190,8 +205,20 @@ class pa_tb_scoreboard;
     pa_tb_log::check(report.pass == job_context.next_pass, $sformatf(
                      "report PASS %0d, expected %0d", report.pass, job_context.next_pass));
 
+    // Overrun passes may leave no capture, so a stale overrun capture of an
+    // earlier pass is dropped, and an overrun report need not find one.
+    while (monitor.finished.size() > 0 && monitor.finished[0].desc.flags.overrun &&
+           !monitor.finished[0].desc.rec.aborted &&
+           (monitor.finished[0].desc.rec.seq != report.seq ||
+            monitor.finished[0].desc.rec.pass != report.pass || report.aborted))
+    void'(monitor.finished.pop_front());
     if (monitor.finished.size() == 0) begin
-      pa_tb_log::error($sformatf("no cells were captured for the report of pass %0d", report.pass));
+      if (!report.overrun)
+        pa_tb_log::error($sformatf("no cells were captured for the report of pass %0d", report.pass
+                         ));
+      capture = null;
+    end else if (report.overrun && (monitor.finished[0].desc.rec.seq != report.seq ||
+                                    monitor.finished[0].desc.rec.pass != report.pass)) begin
       capture = null;
     end else begin
       capture = monitor.finished.pop_front();
@@ -240,10 +267,14 @@ class pa_tb_scoreboard;
         job_context.next_pass++;
         return;
       end
-      all_results.push_back(result);
-      job_context.results.push_back(result);
-      if (capture != null) compare_cells(capture, result);
-      compare_report(job_context, report, result);
+      if (report.overrun) begin
+        check_overrun(report, result);
+      end else begin
+        all_results.push_back(result);
+        job_context.results.push_back(result);
+        if (capture != null) compare_cells(capture, result);
+        compare_report(job_context, report, result);
+      end
 
       latency = arrival - streams[job_context.job.port].edge_cycle[result.last_index];
       if (latency > worst_latency) worst_latency = latency;
@@ -268,19 +299,70 @@ class pa_tb_scoreboard;
     pa_tb_log::check(report.value[p] == 0 && report.hyp[p] == 0 && report.bin[p] == 0, $sformatf(
                      "aborted report peak slot %0d is not zero", p));
     if (job_context.abort_sent) begin
-      // The end token is the next selection, so it lies within one selection
-      // spacing (plus the pre-sum group) of the write.
+      // The end token is the next selection scheduled, so it lies within one
+      // selection spacing (plus the pre-sum group) of the write. A selection is
+      // scheduled up to four cycles after its strobe, so it may be the one
+      // whose strobe came just before the write.
       longint spacing = ((longint'(1) << 32) / job_context.job.code_word(
           job_context.next_pass
       ) + 2) * (longint'(1) << job_context.job.presum);
       pa_tb_log::check(
-          report.start >= job_context.abort_index &&
+          report.start + 1 >= job_context.abort_index &&
                        report.start <= job_context.abort_index + spacing + 2,
           $sformatf(
           "aborted report START %0d, abort written at index %0d",
           report.start,
           job_context.abort_index
           ));
+    end
+  endfunction
+
+  // An overrun report keeps its START and BLANKED, and has no peaks and a
+  // zero NOISE. Its saturation flags are not defined.
+  function void check_overrun(pa_tb_report report, pa_tb_pass_result result);
+    string prefix = $sformatf("pass %0d overrun report", result.pass);
+    overruns++;
+    pa_tb_log::check(report.npeaks == 0 && report.noise == 0, $sformatf(
+                     "%s carries data: %s", prefix, report.describe()));
+    for (int p = 0; p < NUM_PEAKS; p++)
+    pa_tb_log::check(report.value[p] == 0 && report.hyp[p] == 0 && report.bin[p] == 0, $sformatf(
+                     "%s peak slot %0d is not zero", prefix, p));
+    pa_tb_log::check(report.start == result.start_index, $sformatf(
+                     "%s START %0d, model %0d", prefix, report.start, result.start_index));
+    pa_tb_log::check(report.blanked == result.blanked, $sformatf(
+                     "%s BLANKED %0d, model %0d", prefix, report.blanked, result.blanked));
+  endfunction
+
+  // The single-pass job at the head was popped unread by the host. Its
+  // capture is dropped and the order checks go on with the next job.
+  function void skip_job();
+    pa_tb_job_context job_context = new();
+    if (pending.size() == 0) begin
+      pa_tb_log::error("a report was popped unread with no job expected");
+      return;
+    end
+    if (current != null && !current.done)
+      pa_tb_log::error("a report was popped unread in the middle of a job");
+    job_context.job       = pending.pop_front();
+    job_context.seq       = next_seq;
+    job_context.next_pass = 1;
+    job_context.done      = 1;
+    next_seq              = (next_seq + 1) % 8;
+    current               = job_context;
+    history.push_back(job_context);
+    if (monitor.finished.size() > 0 && monitor.finished[0].desc.rec.seq == job_context.seq)
+      void'(monitor.finished.pop_front());
+    skipped++;
+  endfunction
+
+  // The newest `count` queued jobs were dropped by a flush
+  function void drop_newest(int count);
+    repeat (count) begin
+      if (pending.size() == 0) begin
+        pa_tb_log::error("flush drops more jobs than were submitted");
+        return;
+      end
+      void'(pending.pop_back());
     end
   endfunction
 

@@ -134,6 +134,57 @@ module tb_top
                      dut.cells.row_cells, cycle);
   end
 
+  // ---- Timing probes ----
+  localparam int PROBE_ROW = 1000;
+
+  // Job starts, port 0 selections and result FIFO writes, read from the
+  // top's unit interfaces. Tests use them only to time their requests.
+  longint probe_start_cycle;
+  int     probe_start_count;
+  bit     probe_first_pending;
+  longint probe_first_index;
+  longint probe_first_count;
+  longint probe_written_cycle;
+  int     probe_written_count;
+  longint probe_written_last_cycle;
+  longint probe_sel_cycle;
+  longint probe_row_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      probe_start_count   <= 0;
+      probe_first_pending <= 0;
+      probe_first_count   <= 0;
+      probe_written_count <= 0;
+    end else begin
+      if (dut.sched0.start === 1'b1) begin
+        probe_start_cycle   <= cycle;
+        probe_start_count   <= probe_start_count + 1;
+        probe_first_pending <= 1;
+      end else if (probe_first_pending && dut.sched0.sel === 1'b1 && probe_selection_after(
+              dut.sched0.sel_index, probe_start_cycle
+          )) begin
+        probe_first_index   <= dut.sched0.sel_index;
+        probe_first_count   <= probe_first_count + 1;
+        probe_first_pending <= 0;
+      end
+      if (dut.sched0.sel === 1'b1) probe_sel_cycle <= cycle;
+      if (dut.cells.row_valid === 1'b1 && dut.cells.row_hyp == PROBE_ROW) probe_row_cycle <= cycle;
+      if (dut.results.written === 1'b1) begin
+        probe_written_cycle <= cycle;
+        probe_written_count <= probe_written_count + 1;
+      end
+      if (dut.results.written_last === 1'b1) probe_written_last_cycle <= cycle;
+    end
+  end
+
+  // A selection belongs to the new job when its strobe came at or after the
+  // start cycle
+  function automatic bit probe_selection_after(longint index, longint start_cycle);
+    if (index >= streams[0].size()) return 1;
+    return streams[0].edge_cycle[index] >= start_cycle;
+  endfunction
+
   // ---- Watchdog ----
   always @(posedge clk) begin
     if (cycle_limit > 0 && cycle > cycle_limit) begin
@@ -144,7 +195,9 @@ module tb_top
   end
 
   // ---- Test helpers ----
+  `include "pa_tb_coverage.svh"
   `include "pa_tb_tests.svh"
+  `include "pa_tb_tests_more.svh"
   `include "pa_tb_detect.svh"
 
   // ---- Test selection ----
@@ -194,6 +247,14 @@ module tb_top
       "abort_burst":       test_abort_burst();
       "first_pass_held":   test_first_pass_held();
       "sideband":          test_sideband();
+      "ca_then_boc":       test_ca_then_boc();
+      "boc_saturation":    test_boc_saturation();
+      "presum_ca":         test_presum_ca();
+      "grid_steps":        test_grid_steps();
+      "sparse_peaks":      test_sparse_peaks();
+      "collisions":        test_collisions();
+      "overrun_short":     test_overrun_short();
+      "reset_each_build":  test_reset_each_build();
       "detect_trial":      test_detect_trial();
       default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
@@ -201,6 +262,7 @@ module tb_top
   end
 
   task automatic finish_test();
+    sample_coverage();
     $display("INFO    %0d reports and %0d cells compared with the model", scoreboard.reports,
              scoreboard.cells_checked);
     if (pa_tb_log::errors == 0) begin
