@@ -265,6 +265,7 @@ module tb_top
     sample_coverage();
     $display("INFO    %0d reports and %0d cells compared with the model", scoreboard.reports,
              scoreboard.cells_checked);
+    $display("INFO    worst report latency of the test %0d cycles", scoreboard.worst_latency);
     if (pa_tb_log::errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
