@@ -52,14 +52,18 @@ module pa_mf_sva
   localparam logic [FOLD_W-1:0] LAST_FOLD = FOLD_W'(NUM_FOLDS - 1);
 
   logic checking;
+  logic was_out_of_reset;
   logic sweep_start;
   logic sweep_end;
 
   // Checks start one cycle after reset, so that a property that samples the
-  // edge on which reset ends does not see the design still in reset.
+  // edge on which reset ends does not see the design still in reset. The
+  // flop itself may start at any value, so reset is also in the condition.
   always_ff @(posedge clk) begin
-    checking <= rst_n;
+    was_out_of_reset <= rst_n;
   end
+
+  assign checking = rst_n && was_out_of_reset;
 
   assign sweep_start = start_sample || start_dump || start_clear || start_abort;
   assign sweep_end   = sweep_busy && (sweep_fold == LAST_FOLD);
