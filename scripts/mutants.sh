@@ -207,12 +207,56 @@ while IFS=$'\t' read -r test status; do
 done < <(printf '%s\n' "${!tests_used[@]}" | sort | xargs -P "$MUTANT_JOBS" -I{} bash -c 'reference_runs "$@"' _ {})
 test $reference_failed -eq 0 || fail "a test fails on the unchanged design"
 
+# ---- Lines since the draw ----
+# Edits elsewhere in a file move a drawn line. Where the history is at hand,
+# each row's line is carried from the commit that added the row to the work
+# tree through the diff between them, and a line that the diff changed is
+# gone (0). Without history the line keeps its number, and the run looks for
+# its text instead.
+map_line() {
+  local row_number=$1 file=$2 line=$3 commit
+  commit=$(git blame --porcelain -L "$row_number,$row_number" -- "$TABLE" 2> /dev/null | head -n 1 | cut -d' ' -f1)
+  if [ -z "$commit" ] || [[ "$commit" =~ ^0+$ ]]; then
+    echo "$line"
+    return
+  fi
+  git diff -U0 "$commit" -- "$file" | python3 -c '
+import re, sys
+line = int(sys.argv[1])
+shift = 0
+for text in sys.stdin:
+    hunk = re.match(r"@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", text)
+    if not hunk:
+        continue
+    old_start, old_count = int(hunk[1]), int(hunk[2] or 1)
+    new_count = int(hunk[4] or 1)
+    if old_count == 0:
+        if old_start < line:
+            shift += new_count
+        continue
+    if old_start <= line < old_start + old_count:
+        print(0)
+        sys.exit()
+    if old_start + old_count <= line:
+        shift += new_count - old_count
+print(line + shift)
+' "$line"
+}
+
+declare -A row_number_of=()
+number=1
+while IFS= read -r row; do
+  number=$((number + 1))
+  row_number_of[${row%%$'\t'*}]=$number
+done < <(tail -n +2 "$TABLE")
+
 # ---- Mutant runs ----
 echo "mutants: ${#rows[@]} mutants, $MUTANT_JOBS at a time"
 jobs_file=$MUTANT_DIR/jobs
 : > "$jobs_file"
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id unit file line class old new test <<< "$row"
+  line=$(map_line "${row_number_of[$id]}" "$file" "$line")
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$(test_of "$id" "$test")" >> "$jobs_file"
 done
 
