@@ -145,31 +145,29 @@ rtl/ctrl/pa_job_stage.sv    45-50    ``field_mask`` is called only with a genvar
 3 Results
 =========
 
-The figures below come from ``make coverage`` run on the full test list, which
-held the 38 tests of the unit testbenches (code, ctrl_regs, fft, frontend, mf,
-peak and seq) and no top-level test. All 38 runs passed. The figures are given
-per RTL folder in the following table, after the exclusion of section 2.
+The figures below come from ``make coverage`` run on the full test list: the
+42 runs of the unit testbenches (code, ctrl_regs, fft, frontend, mf, peak and
+seq) and the 78 top-level runs of 26 tests in both builds. All 120 runs
+passed, and every cover point was hit, 74 in all (the checkers' cover
+properties and the testbench's covergroup bins). The figures are given per
+RTL folder in the following table, after the exclusion of section 2.
 
 ================ ============= ========= ============= =========
 Folder           Lines         %         Branch arms   %
 ================ ============= ========= ============= =========
 rtl/code         114 / 114     100.0     48 / 48       100.0
-rtl/ctrl         737 / 737     100.0     284 / 286     99.3
-rtl/fft          153 / 153     100.0     49 / 49       100.0
+rtl/ctrl         742 / 742     100.0     286 / 288     99.3
+rtl/fft          155 / 155     100.0     49 / 49       100.0
 rtl/frontend     307 / 307     100.0     126 / 126     100.0
 rtl/mf           170 / 170     100.0     77 / 77       100.0
-rtl/nc           89 / 89       100.0     32 / 32       100.0
+rtl/nc           91 / 91       100.0     32 / 32       100.0
 rtl/peak         203 / 203     100.0     52 / 52       100.0
 rtl/ram          3 / 3         100.0     2 / 2         100.0
-Total            1776 / 1776   100.0     670 / 672     99.7
+Total            1785 / 1785   100.0     672 / 674     99.7
 ================ ============= ========= ============= =========
 
-The target failed for the following reasons.
-
-* ``rtl/ctrl/pa_ctrl.sv`` and ``rtl/top/pa_top.sv`` are in no unit testbench
-  and wait for the top-level testbench, so the totals above leave them out.
-* The cover point ``cover_records_full`` of the matched filter's checker (two
-  records held at once) was never hit. The other eleven cover points were hit.
-* In ``rtl/ctrl/pa_seq_schedule.sv`` the implicit ``else`` of the
-  ``at_boundary_q`` test of a waiting pass (line 299) and the saturation of the
-  doubled distance at ``DISTANCE_MAX`` (line 303) were never reached.
+Two branch arms of ``rtl/ctrl/pa_seq_schedule.sv`` were never reached: the
+implicit ``else`` of the ``at_boundary_q`` test of a waiting pass (line 299)
+and the saturation of the doubled distance at ``DISTANCE_MAX`` (line 303). Both
+need a waiting pass whose window load misses interval boundaries many times,
+which needs intervals shorter than a window load.
