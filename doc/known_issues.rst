@@ -20,12 +20,14 @@ Item Subject                                    Status and reason
                                                 gate-level test and the start from unknown values therefore
                                                 have not run either, and a release still needs them.
 2    Setup timing at 409.2 MHz                  Met only by the synthesis estimate of the layout (``make
-                                                synth``: 18 ps of slack in the default build, 50 ps in the
-                                                minimal one). With ideal clocks and no buffering, the worst
-                                                path misses by 1,041 ps through the unbuffered fan-out of
-                                                the filter's fold register to the window slices and the 45
-                                                accumulator macros. The estimate assumes that the layout
-                                                buffers it. Hold timing is not analysed before layout.
+                                                synth``: 15 ps of slack in the default build, 6 ps in the
+                                                minimal one, after area recovery, which spends spare time
+                                                on area). With ideal clocks and no buffering, the worst
+                                                path misses by 314 ps in the default build and 1,210 ps in
+                                                the minimal one, through the unbuffered fan-out of the
+                                                filter's fold register to the window slices. The estimate
+                                                assumes that the layout buffers it. Hold timing is not
+                                                analysed before layout.
 3    Descriptor FIFO depth                      The FIFO ahead of the FFT has 16 entries, although a proof
                                                 (``make formal``) shows that it never holds more than 9. The
                                                 seven spare entries of about 150 bits cost area.

@@ -78,6 +78,24 @@ are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-MEASURED_RESULTS
+The results below were measured on the design as it stands. Each names the
+make target that measured it, and the limits are the requirements'.
+
+| Item | Measured | Limit | Target |
+|---|---|---|---|
+| Detection, 40 trials of BPSK(10) at 40 dB-Hz, P = 13, K = 8 | 40 of 40 within one hypothesis and one bin | at least 90% | `make targets` |
+| Implementation loss, mean peak-to-mean ratio against the NumPy model | 0.11 dB (8.49 dB against 8.60 dB) | 1.5 dB | `make targets` |
+| Report latency after a pass's last selection, worst of all top-level tests | 16,545 cycles | 20,000 cycles | `make test` |
+| Samples lost or used twice | none, asserted in every test | none | `make test` |
+| Standard-cell area, default build | 15,574 µm² | 30,000 µm² | `make synth` |
+| Standard-cell area, minimal build | 13,420 µm² | reported only | `make synth` |
+| SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, layout estimate of synthesis | +15 ps default, +6 ps minimal | 0 ps | `make synth` |
+| Line and branch coverage of the RTL | 100.0% lines, 99.7% branches, all 74 cover points hit | 90%, 90% | `make coverage` |
+| Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
+| Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
+
+The setup slack is the synthesis estimate after area recovery, which spends
+spare time on area, and layout has not been run (see the known issues).
 
 Open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
