@@ -44,6 +44,16 @@ one 409.2 MHz clock.
 - A default build with everything and a minimal build without the second
   port, direct-BOC mode and blanking.
 
+The method follows two published designs. "New Fast Signal Acquisition Unit
+for GPS/Galileo Receivers" (ENC GNSS 2006) gives the matched filter with an FFT
+across partial correlations (section 4), the case for non-coherent over
+coherent integration (section 5), direct and side-band BOC(1,1) acquisition
+(section 6), pulse blanking and secondary codes (section 4). "A flexible
+Galileo E1 Receiver Platform for the Validation of Low Power and Rapid
+Acquisition Schemes" gives the partial-correlation FFT with P below N and zero
+padding against scalloping loss (section 2 and "Effect of zero padding and
+optimum number of PCMFs" in section 3).
+
 The specification is [doc/interface.rst](doc/interface.rst), and the C
 register header is [sw/pa_regs.h](sw/pa_regs.h).
 
