@@ -47,7 +47,8 @@ synth_command = SYNTH_TOP='$(1)' \
                 SYNTH_THREADS='$(THREADS)' \
                 $(SYNTHESIS) $(TOOLS_DIR)/synth.tcl
 
-synth_netlist = $(1)/$(TOP).v
+# $(call synth_netlist,OUTPUT_DIR,TOP)
+synth_netlist = $(1)/$(2).v
 
 # ---- Reference for equivalence ----
 # $(call reference_command,TOP,FILE_LISTS,PARAMETERS,OUTPUT)
@@ -57,18 +58,29 @@ reference_command = $(SYNTHESIS) ref --top $(1) \
                     --findings $(4).found -o $(4)
 
 # ---- Place and route ----
-# $(call pnr_command,WORK_DIR,NETLIST)
+# $(call pnr_command,WORK_DIR,NETLIST,TOP)
 pnr_command = $(MAKE) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+              LAYOUT_TOP=$(3) \
               WORK_HOME=$(abspath $(1)) \
               OPENROAD_EXE=$(shell command -v $(ROUTER)) \
               SYNTH_NETLIST_FILES=$(abspath $(2)) \
               NUM_CORES=$(THREADS)
 
-pnr_netlist = $(1)/results/asap7/$(TOP)/base/6_final.v
+# $(call pnr_netlist,WORK_DIR,TOP)
+pnr_netlist = $(1)/results/asap7/$(2)/base/6_final.v
+
+# $(call signoff_command,WORK_DIR,TOP)
+# The routed layout is timed again at both corners and its router checks are
+# read back, and the script exits 1 on any failed check.
+signoff_command = LAYOUT_DIR=$(abspath $(1)) LAYOUT_TOP=$(2) \
+                  LAYOUT_SDC=$(abspath $(SDC_FILE)) \
+                  WC_LIBS='$(CELL_LIBS_WC) $(MACRO_LIBS)' \
+                  BC_LIBS='$(CELL_LIBS_BC) $(MACRO_LIBS)' \
+                  $(ROUTER) -exit -no_init $(abspath $(SIGNOFF_SCRIPT))
 
 # ---- Equivalence ----
-# $(call equivalence_command,CHECK_DIR,REFERENCE,NETLIST,STAGES)
+# $(call equivalence_command,CHECK_DIR,REFERENCE,NETLIST,STAGES,TOP)
 # The checker refuses inputs in its own folder and paths through links, so
 # its inputs are copied one folder below the folder it runs in.
 equivalence_command = rm -rf $(1)/in && mkdir -p $(1)/in && \
@@ -76,6 +88,6 @@ equivalence_command = rm -rf $(1)/in && mkdir -p $(1)/in && \
                       cp $(2).boxes $(1)/in/reference.v.boxes && \
                       cp $(3) $(1)/in/netlist.v && \
                       cp -r $(4) $(1)/in/stages && \
-                      $(TOOLS_DIR)/eqcheck_job.sh $(TOP) $(CLOCK_PORT) \
+                      $(TOOLS_DIR)/eqcheck_job.sh $(5) $(CLOCK_PORT) \
                       $(CELL_LIBS_WC) $(MACRO_LIBS) > $(1)/job.yaml && \
                       cd $(1) && $(EQUIVALENCE) --config job.yaml

@@ -11,9 +11,18 @@ proc setting {name} {
   return $::env($name)
 }
 
+# A block without parameters leaves SYNTH_PARAMETERS empty.
+proc optional_setting {name} {
+  if {![info exists ::env($name)]} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 1
+  }
+  return $::env($name)
+}
+
 set top        [setting SYNTH_TOP]
 set file_lists [setting SYNTH_FILE_LISTS]
-set parameters [setting SYNTH_PARAMETERS]
+set parameters [optional_setting SYNTH_PARAMETERS]
 set cell_libs  [setting SYNTH_CELL_LIBS]
 set macro_libs [setting SYNTH_MACRO_LIBS]
 set macros     [setting SYNTH_MACROS]
