@@ -9,17 +9,18 @@ SHELL       := bash
 include tools/flow.mk
 
 # ---- Design ----
-TOP         := pa_top
-CLOCK_PORT  := clk
-RESET_PORT  := rst_n
-RTL_LIST    := rtl/pa_rtl.f
-MACRO_LIST  := rtl/pa_macros_sim.f
-SDC_FILE    := syn/pa_top.sdc
-PNR_CONFIG  := syn/config.mk
-BUILD_DIR   := build
-THREADS     ?= $(shell nproc)
+TOP            := pa_top
+CLOCK_PORT     := clk
+RESET_PORT     := rst_n
+RTL_LIST       := rtl/pa_rtl.f
+MACRO_LIST     := rtl/pa_macros_sim.f
+SDC_FILE       := syn/pa_top.sdc
+PNR_CONFIG     := syn/config.mk
+SIGNOFF_SCRIPT := syn/signoff.tcl
+BUILD_DIR      := build
+THREADS        ?= $(shell nproc)
 
-MACROS      := fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46
+MACROS         := fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46
 
 # File lists hold one path a line, with # or // comments.
 list_files   = $(filter-out -% +%,$(shell sed -e 's,//.*,,' -e 's,#.*,,' $(1)))
@@ -32,8 +33,9 @@ PARAMETERS_default     := $(addsuffix =1,$(BUILD_PARAMETERS))
 PARAMETERS_minimal     := $(addsuffix =0,$(BUILD_PARAMETERS))
 
 # ---- ASAP7 libraries ----
-# The slow corner of the platform's regular-Vt cells, as the layout flow uses
-# them, and the Liberty views of the macros (in ns, so they are read last).
+# The slow and fast corners of the platform's regular-Vt cells, as the layout
+# flow uses them, and the Liberty views of the macros (in ns, so they are read
+# last).
 ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR  := $(ASAP7_DIR)/lib/NLDM
 CELL_LIBS_WC   := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -41,6 +43,11 @@ CELL_LIBS_WC   := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+CELL_LIBS_BC   := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
 MACRO_LIBS     := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 TIE_CELLS      := TIEHIx1_ASAP7_75t_R H TIELOx1_ASAP7_75t_R L
@@ -162,31 +169,60 @@ $(SYNTH_DIR)/%/area_split.rpt: FORCE
 	@$(call require_files,$(RTL_LIST) $(SDC_FILE) $(CELL_LIBS_WC) $(MACRO_LIBS))
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@$(call synth_command,$(TOP),$(RTL_LIST),$(PARAMETERS_$*),$(@D)) 2>&1 | tee $(@D)/synth.log
-	@$(call require_files,$@ $(call synth_netlist,$(@D)))
+	@$(call require_files,$@ $(call synth_netlist,$(@D),$(TOP)))
 
 # ---- Layout ----
-PNR_DIR := $(BUILD_DIR)/pnr
+# The design is past the router's whole-block limit, so each unit is laid out
+# on its own, from a flat-port wrapper, with the design's one layout config
+# and constraints. UNITS and LAYOUT_BUILD pick the units and the build.
+PNR_DIR      := $(BUILD_DIR)/pnr
+UNIT_LIST    := syn/units/pa_units.f
+UNITS        ?= pa_frontend pa_code pa_mf pa_fft pa_nc pa_peak pa_ctrl
+LAYOUT_BUILD ?= default
 
-pnr: $(foreach build,$(BUILDS),$(PNR_DIR)/$(build)/flow.done)
+UNIT_PARAMETERS_pa_frontend := BLANKING_EN
+UNIT_PARAMETERS_pa_code     := BOC_DIRECT_EN
+UNIT_PARAMETERS_pa_ctrl     := $(BUILD_PARAMETERS)
+
+UNIT_SYNTH_DIR := $(SYNTH_DIR)/units/$(LAYOUT_BUILD)
+UNIT_PNR_DIR   := $(PNR_DIR)/$(LAYOUT_BUILD)
+
+unit_top        = $(1)_unit
+unit_parameters = $(filter $(addsuffix =%,$(UNIT_PARAMETERS_$(1))),$(PARAMETERS_$(LAYOUT_BUILD)))
+
+# Each unit is synthesized, laid out, signed off and checked against its RTL.
+define unit_rules
+$(UNIT_SYNTH_DIR)/$(1)/area_split.rpt: FORCE
+	@$$(call require_tools,$$(SYNTH_TOOLS))
+	@$$(call require_files,$$(RTL_LIST) $$(UNIT_LIST) $$(SDC_FILE) $$(CELL_LIBS_WC) $$(MACRO_LIBS))
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@$$(call synth_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1)),$$(@D)) 2>&1 | tee $$(@D)/synth.log
+	@$$(call require_files,$$@ $$(call synth_netlist,$$(@D),$(call unit_top,$(1))))
+
+$(UNIT_PNR_DIR)/$(1)/flow.done: $(UNIT_SYNTH_DIR)/$(1)/area_split.rpt
+	@$$(call require_tools,$$(PNR_TOOLS))
+	@$$(call require_files,$$(PNR_CONFIG) $$(SIGNOFF_SCRIPT))
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	$$(call pnr_command,$$(@D),$$(call synth_netlist,$(UNIT_SYNTH_DIR)/$(1),$(call unit_top,$(1))),$(call unit_top,$(1))) 2>&1 | tee $$(@D)/flow.log
+	$$(call signoff_command,$$(@D),$(call unit_top,$(1))) 2>&1 | tee $$(@D)/signoff.log
+	@touch $$@
+
+$(UNIT_PNR_DIR)/$(1)/equivalence/passed: FORCE
+	@$$(call require_tools,$$(PNR_TOOLS))
+	@$$(call require_files,$$(call pnr_netlist,$(UNIT_PNR_DIR)/$(1),$(call unit_top,$(1))) $(UNIT_SYNTH_DIR)/$(1)/stages/mapped.v)
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	$$(call reference_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1)),$(UNIT_PNR_DIR)/$(1)/reference.v)
+	$$(call equivalence_command,$$(@D),$(UNIT_PNR_DIR)/$(1)/reference.v,$$(call pnr_netlist,$(UNIT_PNR_DIR)/$(1),$(call unit_top,$(1))),$(UNIT_SYNTH_DIR)/$(1)/stages,$(call unit_top,$(1)))
+	@touch $$@
+endef
+
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
+
+pnr: $(foreach unit,$(UNITS),$(UNIT_PNR_DIR)/$(unit)/flow.done)
 	$(MAKE) equivalence
 
-$(PNR_DIR)/%/flow.done: $(SYNTH_DIR)/%/area_split.rpt
-	@$(call require_tools,$(PNR_TOOLS))
-	@$(call require_files,$(PNR_CONFIG))
-	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
-	$(call pnr_command,$(PNR_DIR)/$*,$(call synth_netlist,$(SYNTH_DIR)/$*)) 2>&1 | tee $(PNR_DIR)/$*/flow.log
-	@touch $@
-
 # ---- Equivalence of the routed netlists ----
-equivalence: $(foreach build,$(BUILDS),$(PNR_DIR)/$(build)/equivalence/passed)
-
-$(PNR_DIR)/%/equivalence/passed: FORCE
-	@$(call require_tools,$(PNR_TOOLS))
-	@$(call require_files,$(call pnr_netlist,$(PNR_DIR)/$*) $(SYNTH_DIR)/$*/stages/mapped.v)
-	@rm -rf $(@D) && mkdir -p $(@D)
-	$(call reference_command,$(TOP),$(RTL_LIST),$(PARAMETERS_$*),$(PNR_DIR)/$*/reference.v)
-	$(call equivalence_command,$(@D),$(PNR_DIR)/$*/reference.v,$(call pnr_netlist,$(PNR_DIR)/$*),$(SYNTH_DIR)/$*/stages)
-	@touch $@
+equivalence: $(foreach unit,$(UNITS),$(UNIT_PNR_DIR)/$(unit)/equivalence/passed)
 
 # ---- Coverage, formal proofs and mutants ----
 # Each runs a script of the project, which must exist.

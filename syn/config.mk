@@ -1,18 +1,23 @@
 # ============================================================================
-# config.mk : layout of pa_top on ASAP7
+# config.mk : layout of pa_top and its units on ASAP7
 # ============================================================================
 
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 # ---- Design ----
+# LAYOUT_TOP names the block, pa_top or the flat-port wrapper of a unit.
+LAYOUT_TOP ?= pa_top
+
 export PLATFORM         = asap7
-export DESIGN_NAME      = pa_top
-export DESIGN_NICKNAME  = pa_top
+export DESIGN_NAME      = $(LAYOUT_TOP)
+export DESIGN_NICKNAME  = $(LAYOUT_TOP)
 
 # The sources are read only where the flow synthesizes the design itself;
 # the project's make passes its own netlist instead.
-export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(REPO_DIR)/rtl/pa_rtl.f))
+SOURCE_LISTS = $(REPO_DIR)/rtl/pa_rtl.f $(SYN_DIR)/units/pa_units.f
+
+export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(SOURCE_LISTS)))
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE           = $(SYN_DIR)/pa_top.sdc
 
@@ -38,3 +43,9 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# ---- Timing repair ----
+# Repair works on wires estimated from the global route, and the extracted
+# wires after detailed routing cost a few ps of hold at the fast corner, so
+# hold is repaired to a margin of 5 ps.
+export HOLD_SLACK_MARGIN = 5

@@ -1,5 +1,5 @@
 # ============================================================================
-# pa_top.sdc : clock and port timing of pa_top
+# pa_top.sdc : clock and port timing of pa_top and its units
 # ============================================================================
 
 # ---- Clock ----
@@ -10,8 +10,10 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50.0 [get_clocks clk]
 
 # ---- Port delays ----
-# Inputs come from flops of the surrounding chip and outputs go to flops
-# there, so each side gets 30 % of the period at most and none at least.
+# Inputs come from flops of the surrounding chip, or of the neighbouring units
+# when a unit is laid out alone, and outputs go to flops there, so each side
+# gets 30 % of the period at most and none at least. The same rules fit every
+# block whose clock and reset are named clk and rst_n.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 
 set input_max  [expr {0.30 * $clock_period}]

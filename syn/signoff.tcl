@@ -1,0 +1,108 @@
+# ============================================================================
+# signoff.tcl : routed-layout checks at the slow and fast corners
+# ============================================================================
+
+# ---- Settings ----
+proc setting {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "signoff.tcl: $name is not set"
+    exit 1
+  }
+  return $::env($name)
+}
+
+set work_dir [setting LAYOUT_DIR]
+set top      [setting LAYOUT_TOP]
+set sdc_file [setting LAYOUT_SDC]
+set wc_libs  [setting WC_LIBS]
+set bc_libs  [setting BC_LIBS]
+
+set results_dir $work_dir/results/asap7/$top/base
+set reports_dir $work_dir/reports/asap7/$top/base
+set failures    {}
+
+proc require_file {path} {
+  if {![file exists $path]} {
+    puts stderr "signoff.tcl: $path is missing"
+    exit 1
+  }
+}
+
+foreach path [list $results_dir/6_final.odb $results_dir/6_final.spef $reports_dir/5_route_drc.rpt] {
+  require_file $path
+}
+
+# ---- Design and corners ----
+read_db $results_dir/6_final.odb
+define_corners WC BC
+foreach lib $wc_libs {
+  read_liberty -corner WC $lib
+}
+foreach lib $bc_libs {
+  read_liberty -corner BC $lib
+}
+read_sdc $sdc_file
+set_propagated_clock [all_clocks]
+
+# The flow extracts one set of parasitics, so both corners take the same RC.
+read_spef -corner WC $results_dir/6_final.spef
+read_spef -corner BC $results_dir/6_final.spef
+
+# ---- Routing ----
+# A signal net with two or more pins needs a wire.
+set block    [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 10} {
+      puts "unrouted net [$net getName]"
+    }
+  }
+}
+if {$unrouted > 0} {
+  lappend failures "$unrouted unrouted nets"
+}
+
+# Each violation in the router's report starts with its type.
+set channel [open $reports_dir/5_route_drc.rpt r]
+set drc_count [llength [regexp -all -inline -line {^\s*violation type} [read $channel]]]
+close $channel
+if {$drc_count > 0} {
+  lappend failures "$drc_count routing violations"
+}
+
+# ---- Timing ----
+set rows {}
+foreach corner {WC BC} {
+  foreach {check min_max} {setup max hold min} {
+    set slack [worst_slack -$min_max -corner $corner]
+    lappend rows [format "%-8s %-6s %10.1f" $corner $check $slack]
+    if {$slack < 0.0} {
+      lappend failures "$check slack $slack ps at $corner"
+      report_checks -corner $corner -path_delay $min_max -group_path_count 5 \
+        -format summary -digits 1
+    }
+  }
+}
+
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay
+
+# ---- Summary ----
+puts [format "%-8s %-6s %10s" corner check slack_ps]
+foreach row $rows {
+  puts $row
+}
+puts "unrouted_nets   $unrouted"
+puts "drc_violations  $drc_count"
+puts "instances       [llength [$block getInsts]]"
+
+if {[llength $failures] > 0} {
+  puts stderr "signoff: failed, [join $failures {, }]"
+  exit 1
+}
+puts "signoff: passed"
