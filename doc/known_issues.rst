@@ -13,12 +13,22 @@ listed in the following table.
 ==== ========================================== ============================================================
 Item Subject                                    Status and reason
 ==== ========================================== ============================================================
-1    Layout (``make pnr``)                      Not run on the design. The default build synthesizes to
-                                                about 105,000 cells, past the 40,000 cells at which the
-                                                flow must run at reduced size or unit by unit, and neither
-                                                has been set up. The routed-netlist equivalence check, the
-                                                gate-level test and the start from unknown values therefore
-                                                have not run either, and a release still needs them.
+1    Layout (``make pnr``)                      Run unit by unit, because the default build synthesizes to
+                                                about 108,000 cells, past the 40,000 cells at which the
+                                                flow must run at reduced size or unit by unit. All seven
+                                                units route with every net routed and no router DRC
+                                                violation, setup is met at both corners, and each routed
+                                                netlist is proved equal to its RTL. Hold is missed at the
+                                                fast corner in pa_peak (0.2 ps), pa_nc (3.1 ps) and pa_code
+                                                (3.3 ps), where repair stops at its buffer limit under the
+                                                50 ps clock uncertainty that the constraints also apply to
+                                                hold, and in pa_fft by 234 ps (slow corner) and 167 ps
+                                                (fast corner) on its 1,024 row inputs, whose minimum input
+                                                delay of zero at the ideal edge ignores the clock latency
+                                                of the neighbouring unit. The constraints need a model of
+                                                that latency. pa_top as a whole, the minimal build, the
+                                                gate-level test and the start from unknown values have not
+                                                been run, and a release still needs them.
 2    Setup timing at 409.2 MHz                  Met only by the synthesis estimate of the layout (``make
                                                 synth``: 15 ps of slack in the default build, 6 ps in the
                                                 minimal one, after area recovery, which spends spare time

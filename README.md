@@ -83,7 +83,12 @@ test of `dv/tests.mk` and `dv/unit/*/tests.mk` with the simulator, checks the
 elaborated design for latches, loops and undriven or multiply driven nets,
 runs the proofs, measures line and branch coverage and runs the 30 mutants of
 `dv/mutants/mutants.tsv`. Further targets are `targets` (the detection and
-implementation-loss trials), `synth` and `pnr`. The tools that each step uses
+implementation-loss trials), `synth` and `pnr`. The design is past the size at
+which the layout flow takes a whole block, so `make pnr` lays it out unit by
+unit (pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the
+flat-port wrappers in `syn/units/`, with the one config `syn/config.mk` and
+the one constraint file `syn/pa_top.sdc`, then signs off each unit at the slow
+and fast corners and proves its routed netlist equal to its RTL. The tools that each step uses
 are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -104,8 +109,10 @@ make target that measured it, and the limits are the requirements'.
 | Line and branch coverage of the RTL | 100.0% lines, 99.7% branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
+| Layout of the seven units, default build | all routed, no DRC violation, each routed netlist equal to its RTL, setup met at both corners, hold missed in four units | no violation | `make pnr` |
 
-The setup slack is the synthesis estimate after area recovery, which spends
-spare time on area, and layout has not been run (see the known issues).
+The setup slack in the synthesis row is the estimate after area recovery,
+which spends spare time on area. The layout runs unit by unit (see below),
+and its hold misses are listed in the known issues.
 
 Open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
