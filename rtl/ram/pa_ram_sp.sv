@@ -96,7 +96,6 @@ module pa_ram_sp #(
       end
     end
 
-
   end
 
 endmodule
