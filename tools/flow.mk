@@ -23,6 +23,14 @@ sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) +SEED=$
               $(addprefix -G,$(5)) \
               $(if $(6),--two-state=random:$(4) --two-state-module $(6))
 
+# $(call gl_sim_command,FILE_LIST,NETLIST,CELL_MODELS,TOP,TEST,SEED,PARAMETERS)
+# A synthesized netlist runs in four states from unknown values, with the
+# cell models' timing paths and checks left out. The cell models carry a
+# time unit and the testbench none, so one is given for the testbench.
+gl_sim_command = $(SIMULATOR) sim -nospecify --timescale 1ps/1ps \
+                 -f $(1) $(2) $(3) --top $(4) --seed $(6) +TEST=$(5) +SEED=$(6) \
+                 $(addprefix -G,$(7))
+
 # ---- Elaboration checks ----
 # $(call elab_command,TOP,FILE_LISTS,MACRO_SOURCES,MACROS,PARAMETERS)
 # Macro models are read as trusted text and kept as black boxes, so only the
