@@ -171,6 +171,39 @@ $(SYNTH_DIR)/%/area_split.rpt: FORCE
 	@$(call synth_command,$(TOP),$(RTL_LIST),$(PARAMETERS_$*),$(@D)) 2>&1 | tee $(@D)/synth.log
 	@$(call require_files,$@ $(call synth_netlist,$(@D),$(TOP)))
 
+# ---- Gate-level runs ----
+# Each build's netlist from a fresh synthesis runs the gate-level testbench,
+# which sees only the ports of pa_top. x_start checks the control outputs
+# after a reset from unknown values and short_job one job against the model.
+GL_DIR      := $(BUILD_DIR)/gl
+GL_LIST     := dv/gl/tb_gl.f
+GL_TOP      := tb_gl
+GL_SEED     ?= 1
+CELL_MODELS := $(addprefix $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_, \
+                 AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+                 SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+
+.PHONY: gl gl-reset gl-test
+
+define gl_rule
+$(GL_DIR)/$(1)/$(2)/passed: $(SYNTH_DIR)/$(1)/area_split.rpt
+	@$$(call require_tools,$$(SIM_TOOLS))
+	@$$(call require_files,$$(GL_LIST) $$(call synth_netlist,$(SYNTH_DIR)/$(1),$$(TOP)) $$(CELL_MODELS) $$(MACRO_SOURCES))
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@start=$$$$(date +%s); \
+	if timeout $$(TEST_TIMEOUT) $$(call gl_sim_command,$$(GL_LIST),$$(call synth_netlist,$(SYNTH_DIR)/$(1),$$(TOP)),$$(CELL_MODELS),$$(GL_TOP),$(2),$$(GL_SEED),$$(PARAMETERS_$(1))) \
+	    > $$(@D)/sim.log 2>&1 && grep -Eq '$$(PASS_PATTERN)' $$(@D)/sim.log; then result=pass; else result=fail; fi; \
+	echo "$$$$result  gl $(2), $(1) build, $$$$(( $$$$(date +%s) - start )) s, $$$$(grep -o '[0-9]* cycles simulated' $$(@D)/sim.log || echo 'no cycle count')"; \
+	test $$$$result = pass
+	@touch $$@
+endef
+
+$(foreach build,$(BUILDS),$(foreach test,x_start short_job,$(eval $(call gl_rule,$(build),$(test)))))
+
+gl-reset: $(foreach build,$(BUILDS),$(GL_DIR)/$(build)/x_start/passed)
+gl-test: $(foreach build,$(BUILDS),$(GL_DIR)/$(build)/short_job/passed)
+gl: gl-reset gl-test
+
 # ---- Layout ----
 # The design is past the router's whole-block limit, so each unit is laid out
 # on its own, from a flat-port wrapper, with the design's one layout config

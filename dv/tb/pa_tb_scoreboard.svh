@@ -116,12 +116,16 @@ class pa_tb_scoreboard;
   longint            pending_aborts[int];
   int                overruns;
   int                skipped;
+  // Cleared where the cell interface cannot be probed, as in a netlist, so
+  // that the reports alone are compared
+  bit                cells_visible;
 
   function new(pa_tb_cell_monitor monitor, pa_tb_stream streams[NUM_PORTS],
                pa_tb_blanker blankers[NUM_PORTS]);
     this.monitor  = monitor;
     this.streams  = streams;
     this.blankers = blankers;
+    cells_visible = 1;
     reset();
   endfunction
 
@@ -213,7 +217,7 @@ class pa_tb_scoreboard;
             monitor.finished[0].desc.rec.pass != report.pass || report.aborted))
     void'(monitor.finished.pop_front());
     if (monitor.finished.size() == 0) begin
-      if (!report.overrun)
+      if (!report.overrun && cells_visible)
         pa_tb_log::error($sformatf("no cells were captured for the report of pass %0d", report.pass
                          ));
       capture = null;
