@@ -26,9 +26,8 @@ Item Subject                                    Status and reason
                                                 (fast corner) on its 1,024 row inputs, whose minimum input
                                                 delay of zero at the ideal edge ignores the clock latency
                                                 of the neighbouring unit. The constraints need a model of
-                                                that latency. pa_top as a whole, the minimal build, the
-                                                gate-level test and the start from unknown values have not
-                                                been run, and a release still needs them.
+                                                that latency. pa_top as a whole and the minimal build have
+                                                not been run, and a release still needs them.
 2    Setup timing at 409.2 MHz                  Met only by the synthesis estimate of the layout (``make
                                                 synth``: 15 ps of slack in the default build, 6 ps in the
                                                 minimal one, after area recovery, which spends spare time

@@ -264,6 +264,48 @@ interval at P = 8 takes at least 136,000 cycles. Most tests therefore use a
 4,092-chip code at the BPSK(10) rate (8,184 samples per interval) and K of 1 to
 3.
 
+4.1 Gate-level runs
+-------------------
+
+The netlist that synthesis writes for each build runs the testbench
+``dv/gl/tb_gl.sv`` (file list ``dv/gl/tb_gl.f``, top ``tb_gl``) in the
+simulator, with the ASAP7 cell models of the layout flow's platform and the
+macro models of ``rtl/macros/``, in four states and with the cells' timing
+left out. It uses the host, plant, reference model and scoreboard of the
+top-level testbench, but only the ports of ``pa_top``, so no checker is bound
+and only the reports are compared with the model, not the cells. The netlist
+has no parameters. The build parameters tell the testbench which build it
+runs, and the ID register must agree.
+
+Every flop and macro word starts unknown, with no random start. irq must read
+unknown before the first clock edge, which shows that the start is unknown.
+The reset is held for 8 cycles, and pready must be low from the second reset
+cycle on. From the first cycle with rst_n high to the end of the test, pready,
+pslverr and irq must be known at every edge, and every read must return known
+prdata and pslverr. The first read is of ID, with its setup phase in the first
+cycle after reset.
+
+The gate-level runs are given in the following table. Each make target
+synthesizes both builds first, so that the netlist is always that of the
+current RTL. The times are the wall-clock times of the simulator alone, as the
+targets print them, over three runs on a shared machine. The whole of ``make
+gl`` (both targets), with synthesis at THREADS=3, took 100 s to 133 s.
+Continuous integration does not run these targets, because it does not
+synthesize.
+
+========= ============ ========================================================== ======= ======= =======
+Test      Target       Stimulus and checks                                        Cycles  Default Minimal
+========= ============ ========================================================== ======= ======= =======
+x_start   gl-reset     reset from unknown values, ID in the first cycle, STATUS,  1,023   1-2 s   1-2 s
+                       IRQ_STATUS, ERROR and RESULT0 zero, irq low after 1,000
+                       idle cycles
+short_job gl-test      one pass of K = 2 at P = 8 on a random 3,600-chip code at  306,395 40-49 s 35-41 s
+                       the BPSK(10) rate, satellites at 50 and 45 dB-Hz, the
+                       report equal to the model (flags, NPEAKS, peaks, NOISE,
+                       START, BLANKED), the top peak within one hypothesis and
+                       one bin, JOB_DONE and irq, STATUS idle after the job
+========= ============ ========================================================== ======= ======= =======
+
 5 Readings of the specification
 ===============================
 

@@ -110,6 +110,7 @@ make target that measured it, and the limits are the requirements'.
 | Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | all routed, no DRC violation, each routed netlist equal to its RTL, setup met at both corners, hold missed in four units | no violation | `make pnr` |
+| Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl-test`, `make gl-reset` |
 
 The setup slack in the synthesis row is the estimate after area recovery,
 which spends spare time on area. The layout runs unit by unit (see below),
