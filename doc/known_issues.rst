@@ -37,13 +37,10 @@ Item Subject                                    Status and reason
                                                 filter's fold register to the window slices. The estimate
                                                 assumes that the layout buffers it. Hold timing is not
                                                 analysed before layout.
-3    Descriptor FIFO depth                      The FIFO ahead of the FFT has 16 entries, although a proof
-                                                (``make formal``) shows that it never holds more than 9. The
-                                                seven spare entries of about 150 bits cost area.
-4    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
+3    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no
                                                 proof of that has been run.
-5    Detection and implementation loss          Measured by ``make targets`` (40 trials, about 8 minutes on
+4    Detection and implementation loss          Measured by ``make targets`` (40 trials, about 8 minutes on
                                                 8 cores), which continuous integration does not run.
 ==== ========================================== ============================================================

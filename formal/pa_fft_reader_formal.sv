@@ -46,9 +46,15 @@ module pa_fft_reader_formal
   // Distance from b to a around the FIFO
   function automatic logic [COUNT_W-1:0] distance(input logic [FIFO_PTR_W-1:0] a,
                                                   input logic [FIFO_PTR_W-1:0] b);
-    logic [FIFO_PTR_W-1:0] difference;
-    difference = a - b;
-    return {1'b0, difference};
+    return (a >= b) ? COUNT_W'(a - b) : COUNT_W'(a) + COUNT_W'(DESC_DEPTH) - COUNT_W'(b);
+  endfunction
+
+  // Entry n places after a pointer, for n below the depth
+  function automatic logic [FIFO_PTR_W-1:0] advance(input logic [FIFO_PTR_W-1:0] pointer,
+                                                    input logic [COUNT_W-1:0] places);
+    logic [COUNT_W-1:0] sum;
+    sum = COUNT_W'(pointer) + places;
+    return FIFO_PTR_W'((sum >= COUNT_W'(DESC_DEPTH)) ? sum - COUNT_W'(DESC_DEPTH) : sum);
   endfunction
 
   // ---- Reader ----
@@ -252,10 +258,10 @@ module pa_fft_reader_formal
       expected_hyp  <= '0;
     end else begin
       if (accepted) begin
-        queue_tail <= queue_tail + 1'b1;
+        queue_tail <= advance(queue_tail, COUNT_W'(1));
       end
       if (point_marker) begin
-        queue_head    <= queue_head + 1'b1;
+        queue_head    <= advance(queue_head, COUNT_W'(1));
         current_owing <= !queue_skipped[queue_head];
         current_npart <= queue_npart[queue_head];
         expected_part <= '0;
@@ -313,6 +319,10 @@ module pa_fft_reader_formal
       assert (queued <= COUNT_W'(HELD_LIMIT));
       assert (held <= COUNT_W'(HELD_LIMIT));
       if (release_desc) assert (held != '0);
+
+      // No overflow
+      assert (held <= COUNT_W'(DESC_DEPTH));
+      if (accepted && !release_desc) assert (held < COUNT_W'(DESC_DEPTH));
     end
   end
 
@@ -363,12 +373,19 @@ module pa_fft_reader_formal
   always_comb begin
     if (rst_n) begin
       // Pointers and counts
+      // A full FIFO has its pointers equal, as an empty one has.
       assert (u_reader.slot_kind != SLOT_UNUSED);
+      assert (COUNT_W'(reader_push) < COUNT_W'(DESC_DEPTH));
+      assert (COUNT_W'(reader_dispatch) < COUNT_W'(DESC_DEPTH));
+      assert (COUNT_W'(reader_release) < COUNT_W'(DESC_DEPTH));
+      assert (COUNT_W'(queue_head) < COUNT_W'(DESC_DEPTH));
       assert (reader_push == queue_tail);
-      assert (distance(reader_push, reader_release) == held);
-      assert (distance(queue_tail, queue_head) == queued);
+      assert (distance(
+          reader_push, reader_release
+      ) == ((held == COUNT_W'(DESC_DEPTH)) ? '0 : held));
+      assert (distance(queue_tail, queue_head) == ((queued == COUNT_W'(DESC_DEPTH)) ? '0 : queued));
       assert (8'(u_reader.queued_count) + 8'(in_flight) == 8'(queued));
-      assert (reader_dispatch == queue_head + FIFO_PTR_W'(in_flight));
+      assert (reader_dispatch == advance(queue_head, COUNT_W'(in_flight)));
       assert (reader_pending == reader_waiting);
       assert (8'(held) == 8'(queued) + 8'($countones(marker_line)));
       assert (u_reader.request_marker == (slot_desc && phase == 4'd1));
@@ -543,7 +560,7 @@ module pa_fft_reader_formal
     always_comb begin
       if (rst_n) begin
         if (tracked) begin
-          assert (u_reader.desc_fifo[reader_release+FIFO_PTR_W'(ahead)] == tracked_desc);
+          assert (u_reader.desc_fifo[advance(reader_release, ahead)] == tracked_desc);
         end
       end
     end

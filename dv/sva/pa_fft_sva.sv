@@ -195,6 +195,17 @@ module pa_fft_sva
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (QUEUE_PTR_W + 1)'(HELD_LIMIT))
   else $error("descriptor FIFO holds %0d entries", occupancy);
 
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (QUEUE_PTR_W + 1)'(DESC_FIFO_DEPTH))
+  else $error("descriptor FIFO of %0d entries holds %0d", DESC_FIFO_DEPTH, occupancy);
+
+  // A push into a full FIFO must meet the release of its oldest entry, which
+  // leaves the core one cycle later.
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted && occupancy == (QUEUE_PTR_W + 1)'(DESC_FIFO_DEPTH) |=> out_desc_valid)
+  else $error("descriptor pushed into a full FIFO");
+
   a_one_interval_owed :
   assert property (@(posedge clk) disable iff (!rst_n) owing <= 1)
   else $error("%0d intervals owe reads", owing);

@@ -35,7 +35,7 @@ module pa_fft_reader
 );
 
   localparam int FIFO_PTR_W = $clog2(DESC_DEPTH);
-  localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
+  localparam int FIFO_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int LANE_BITS = 2 * DUMP_W;
   localparam int SLICE_SEL_W = $clog2(RAM_SLICES);
 
@@ -90,8 +90,8 @@ module pa_fft_reader
   // last one passes through unread. Only an interval whose every row met an
   // idle reader is kept for reading, so at most one such interval waits at a
   // time and the FIFO holds no more than that one and the eight descriptors
-  // that own result entries. Sixteen entries cover these nine and keep the
-  // pointers free-running.
+  // that own result entries. The depth is exactly these nine, so the
+  // pointers wrap at DESC_DEPTH rather than at a power of two.
   logic desc_overrun;
   logic desc_final;
   logic desc_skipped;
@@ -133,14 +133,19 @@ module pa_fft_reader
   // ---- Descriptor FIFO ----
   // An entry is held until its descriptor leaves the FFT core, so that the
   // descriptor is read out in step with its first point.
-  logic slot_end;
-  logic hyp_last;
-  logic dispatch;
-  logic head_skipped;
+  logic               slot_end;
+  logic               hyp_last;
+  logic               dispatch;
+  logic               head_skipped;
+  logic [NPART_W-1:0] head_npart;
+
+  // Next entry of a pointer
+  function automatic logic [FIFO_PTR_W-1:0] next_entry(input logic [FIFO_PTR_W-1:0] pointer);
+    return (pointer == FIFO_PTR_W'(DESC_DEPTH - 1)) ? '0 : pointer + 1'b1;
+  endfunction
 
   assign slot_end = (phase == BIN_W'(NUM_BINS - 1));
   assign hyp_last = (hyp == HYP_W'(NUM_HYP - 1));
-  assign head_skipped = desc_fifo[dispatch_ptr].rec.aborted || desc_fifo[dispatch_ptr].flags.overrun;
   assign dispatch     = slot_end && (queued_count != '0)
                         && !(slot_kind == SLOT_HYP && !hyp_last)
                         && !(slot_kind == SLOT_DESC && !slot_skipped);
@@ -148,6 +153,24 @@ module pa_fft_reader
   always_ff @(posedge clk) begin
     if (push) begin
       desc_fifo[push_ptr] <= push_desc;
+    end
+  end
+
+  // ---- Read ports ----
+  // The muxes cover the DESC_DEPTH entries alone. Pointers never take the
+  // codes above, which read zero, so that simulation and the netlist agree.
+  always_comb begin
+    head_skipped  = 1'b0;
+    head_npart    = '0;
+    released_desc = '0;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if (dispatch_ptr == FIFO_PTR_W'(i)) begin
+        head_skipped = desc_fifo[i].rec.aborted || desc_fifo[i].flags.overrun;
+        head_npart   = desc_fifo[i].cfg.npart;
+      end
+      if (release_ptr == FIFO_PTR_W'(i)) begin
+        released_desc = desc_fifo[i];
+      end
     end
   end
 
@@ -160,13 +183,13 @@ module pa_fft_reader
       pending_count <= '0;
     end else begin
       if (push) begin
-        push_ptr <= push_ptr + 1'b1;
+        push_ptr <= next_entry(push_ptr);
       end
       if (dispatch) begin
-        dispatch_ptr <= dispatch_ptr + 1'b1;
+        dispatch_ptr <= next_entry(dispatch_ptr);
       end
       if (release_desc) begin
-        release_ptr <= release_ptr + 1'b1;
+        release_ptr <= next_entry(release_ptr);
       end
       queued_count <= queued_count + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(dispatch);
       pending_count <= pending_count
@@ -174,8 +197,6 @@ module pa_fft_reader
                        - FIFO_COUNT_W'(dispatch && !head_skipped);
     end
   end
-
-  assign released_desc = desc_fifo[release_ptr];
 
   // ---- Slots ----
   // Every slot is 16 cycles, aligned to the phase, so that each hypothesis
@@ -198,7 +219,7 @@ module pa_fft_reader
         end else if (dispatch) begin
           slot_kind    <= SLOT_DESC;
           slot_skipped <= head_skipped;
-          npart        <= desc_fifo[dispatch_ptr].cfg.npart;
+          npart        <= head_npart;
         end else begin
           slot_kind <= SLOT_IDLE;
         end

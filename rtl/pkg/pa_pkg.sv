@@ -24,7 +24,7 @@ package pa_pkg;
   localparam int NUM_PEAKS     = 4;
   localparam int JOB_QUEUE_DEPTH = 4;
   localparam int RESULT_DEPTH  = 8;
-  localparam int DESC_FIFO_DEPTH = 16;
+  localparam int DESC_FIFO_DEPTH = 9;
   localparam int MF_FIFO_DEPTH = 4;
 
   // --------------------------------------------------------------------------
