@@ -324,7 +324,8 @@ The global register fields are given in the following table.
 Register     Bits    Field
 ============ ======= ===================================================================
 ID           31:16   0x5041
-ID           15:8    Version, 0x01
+ID           15:12   Version major, 1 for release 1.0
+ID           11:8    Version minor, 0 for release 1.0
 ID           2       Blanking present
 ID           1       Direct BOC present
 ID           0       Port 1 present

@@ -59,6 +59,10 @@
 #define PA_ID_MAGIC_MASK          0xFFFF0000u
 #define PA_ID_VERSION_SHIFT       8
 #define PA_ID_VERSION_MASK        0x0000FF00u
+#define PA_ID_VERSION_MAJOR_SHIFT 12
+#define PA_ID_VERSION_MAJOR_MASK  0x0000F000u
+#define PA_ID_VERSION_MINOR_SHIFT 8
+#define PA_ID_VERSION_MINOR_MASK  0x00000F00u
 #define PA_ID_BLANKING_SHIFT      2
 #define PA_ID_BLANKING_MASK       0x00000004u
 #define PA_ID_BOC_DIRECT_SHIFT    1
@@ -66,7 +70,9 @@
 #define PA_ID_PORT1_SHIFT         0
 #define PA_ID_PORT1_MASK          0x00000001u
 #define PA_ID_MAGIC               0x5041u
-#define PA_ID_VERSION             0x01u
+#define PA_ID_VERSION_MAJOR       1u
+#define PA_ID_VERSION_MINOR       0u
+#define PA_ID_VERSION             0x10u
 
 /* ---- CMD ---- */
 #define PA_CMD_SUBMIT             0x00000001u

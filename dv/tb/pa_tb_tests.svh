@@ -269,7 +269,7 @@ task automatic test_smoke_regs();
   // Read of ID in the first cycle after reset
   release_reset(1, REG_ID, value, first_cycle);
   after_reset();
-  expected = {ID_MAGIC, ID_VERSION, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN};
+  expected = {16'h5041, 4'd1, 4'd0, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN};
   pa_tb_log::check(value[31:8] == expected[31:8] && value[2:0] == expected[2:0], $sformatf(
                    "ID reads %h in the first cycle, expected %h", value, expected));
   pa_tb_log::check(host.last_waits == 1, $sformatf(
@@ -784,7 +784,7 @@ task automatic test_reset_mid_pass();
   pa_tb_log::check(streams[0].size() > 0 && streams[0].edge_cycle[0] == first_cycle,
                    "the strobe in the first cycle after reset was not index 0");
   host.read_ok(REG_ID, value);
-  pa_tb_log::check(value[31:16] == ID_MAGIC, $sformatf("ID reads %h after reset", value));
+  pa_tb_log::check(value[31:16] == 16'h5041, $sformatf("ID reads %h after reset", value));
   wait_cycles(40_000);
   check_idle_status("after the reset");
 

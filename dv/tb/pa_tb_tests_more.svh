@@ -544,7 +544,7 @@ task automatic test_reset_each_build();
       if (timing == 0)
         pa_tb_log::check(value == 0, $sformatf("STATUS reads %h in the first cycle", value));
       else
-        pa_tb_log::check(value[31:16] == ID_MAGIC, $sformatf("ID reads %h in the first cycle",
+        pa_tb_log::check(value[31:16] == 16'h5041, $sformatf("ID reads %h in the first cycle",
                                                              value));
     end
     pa_tb_log::check(streams[0].size() > 0 && streams[0].edge_cycle[0] == first_cycle,

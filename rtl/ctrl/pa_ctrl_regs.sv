@@ -468,7 +468,8 @@ module pa_ctrl_regs
   always_comb begin
     id_word        = '0;
     id_word[31:16] = ID_MAGIC;
-    id_word[15:8]  = ID_VERSION;
+    id_word[15:12] = ID_VERSION_MAJOR;
+    id_word[11:8]  = ID_VERSION_MINOR;
     id_word[2]     = BLANKING_EN;
     id_word[1]     = BOC_DIRECT_EN;
     id_word[0]     = PORT1_EN;

@@ -287,8 +287,9 @@ package pa_pkg;
   localparam logic [ADDR_W-1:0] REG_CODE_BASE   = 16'h1000;
   localparam logic [ADDR_W-1:0] CODE_STRIDE     = 16'h0800;
 
-  localparam logic [15:0] ID_MAGIC   = 16'h5041;
-  localparam logic [7:0]  ID_VERSION = 8'h01;
+  localparam logic [15:0] ID_MAGIC         = 16'h5041;
+  localparam logic [3:0]  ID_VERSION_MAJOR = 4'd1;
+  localparam logic [3:0]  ID_VERSION_MINOR = 4'd0;
 
   // --------------------------------------------------------------------------
   // Command, status and interrupt bits

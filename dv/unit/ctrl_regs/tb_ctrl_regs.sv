@@ -526,7 +526,7 @@ module tb_ctrl_regs
   function automatic void build_register_table();
     logic [31:0] id_value;
     logic        port_here;
-    id_value = {16'h5041, 8'h01, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN};
+    id_value = {16'h5041, 4'd1, 4'd0, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN};
     registers.delete();
     add_register(REG_ID, ACCESS_RO, id_value, '0, "ID");
     add_register(REG_CMD, ACCESS_WO, '0, '0, "CMD");
@@ -1523,7 +1523,7 @@ module tb_ctrl_regs
     rst_n = 1'b0;
     apply_reset();
     apb_transfer(1'b0, REG_ID, '0, 4'h0, 1'b1, rdata, error);
-    check(!error && rdata == {16'h5041, 8'h01, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN},
+    check(!error && rdata == {16'h5041, 4'd1, 4'd0, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN},
           "first-cycle read of ID");
 
     // Submit in the first transfer after reset, back to back with staging
