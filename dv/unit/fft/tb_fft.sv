@@ -319,6 +319,7 @@ module tb_fft;
 
   // ---- Counters ----
   int                     held;
+  int                     held_most;
   int                     open_intervals;
   int                     errors;
   int                     intervals_checked;
@@ -456,6 +457,7 @@ module tb_fft;
     end
     fate = model.push_desc(desc);
     if (fate != DESC_ABSORBED) held++;
+    if (held > held_most) held_most = held;
     if (fate == DESC_READ) open_intervals++;
     if (fate == DESC_ABSORBED) absorbed_seen++;
     if (desc.rec.aborted) aborts_seen++;
@@ -534,6 +536,26 @@ module tb_fft;
     clean_pass(1);
   endtask
 
+  // Eight aborts follow a middle interval back to back, before that
+  // interval's descriptor has left the reader. The reader then holds one
+  // interval and eight pass ends, the most that it can hold.
+  task automatic scenario_full();
+    new_job();
+    new_pass();
+    wait_fft_idle();
+    while (finals_outstanding != 0) @(negedge clk);
+    clean_interval(1'b1, 1'b0);
+    for (int a = 0; a < RESULT_DEPTH; a++) begin
+      push_desc(make_desc(random_npart(), 1'($urandom), 1'b1, 1'b1));
+    end
+    if (held_most < RESULT_DEPTH + 1) begin
+      $error("the reader held at most %0d descriptors, expected %0d", held_most, RESULT_DEPTH + 1);
+      errors++;
+    end
+    new_job();
+    clean_pass(2);
+  endtask
+
   // Rows of the next interval meet an interval that is being read. They are
   // dropped, the middle interval is absorbed and the last one passes unread
   // with OVERRUN.
@@ -558,6 +580,7 @@ module tb_fft;
   task automatic reset_model();
     model.reset();
     held               = 0;
+    held_most          = 0;
     open_intervals     = 0;
     finals_outstanding = 0;
   endtask
@@ -781,6 +804,7 @@ module tb_fft;
       "abort":   scenario_abort();
       "overrun": scenario_overrun();
       "reset":   scenario_reset();
+      "full":    scenario_full();
       "short":   scenario_short(40);
       "random": begin
         scenario_basic();
@@ -809,9 +833,9 @@ module tb_fft;
     wait_cycles(50);
 
     $display(
-        "%0d intervals, %0d points, %0d passes, %0d rows, %0d aborted, %0d overruns, %0d absorbed, %0d overrun reports, %0d cycles",
+        "%0d intervals, %0d points, %0d passes, %0d rows, %0d aborted, %0d overruns, %0d absorbed, %0d overrun reports, %0d held at most, %0d cycles",
         intervals_checked, points_checked, passes_checked, rows_checked, aborts_seen,
-        overruns_seen, absorbed_seen, overrun_reports, cycle);
+        overruns_seen, absorbed_seen, overrun_reports, held_most, cycle);
     errors += model.errors;
     if (errors == 0 && points_checked > 0 && rows_checked > 0) begin
       $display("TEST PASSED");

@@ -10,3 +10,4 @@ TESTS += fft:random:5:default
 TESTS += fft:random:6:default
 TESTS += fft:short:7:default
 TESTS += fft:short:8:default
+TESTS += fft:full:9:default
