@@ -181,7 +181,7 @@ module tb_gl
     repeat (RESET_CYCLES) @(posedge clk);
     release_reset(1, REG_ID, value, first_cycle);
     after_reset();
-    expected = {16'h5041, 8'h01, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN};
+    expected = {16'h5041, 4'd1, 4'd0, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN};
     pa_tb_log::check(value[31:8] == expected[31:8] && value[2:0] == expected[2:0], $sformatf(
                      "ID reads %h in the first cycle, expected %h", value, expected));
     pa_tb_log::check(host.last_waits == 1, $sformatf(
