@@ -198,6 +198,7 @@ module tb_top
   `include "pa_tb_coverage.svh"
   `include "pa_tb_tests.svh"
   `include "pa_tb_tests_more.svh"
+  `include "pa_tb_corners.svh"
   `include "pa_tb_detect.svh"
 
   // ---- Test selection ----
@@ -255,6 +256,8 @@ module tb_top
       "collisions":        test_collisions();
       "overrun_short":     test_overrun_short();
       "reset_each_build":  test_reset_each_build();
+      "tiered_e1":         test_tiered_e1();
+      "boc_side_peaks":    test_boc_side_peaks();
       "detect_trial":      test_detect_trial();
       default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
