@@ -22,6 +22,7 @@ Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host d
 APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
 Tests                   pa_tb_tests.svh       One task per test, with shared helpers
 More tests              pa_tb_tests_more.svh  Mixed modes, grids, collisions, overrun, reset timings
+Full-size corners       pa_tb_corners.svh     Tiered code and BOC side peaks at 1.023 Mcps
 Cover points            pa_tb_coverage.svh    Covergroups of jobs, reports, refusals and collisions
 Utilities               pa_tb_util.svh        Error log, random numbers, sample streams, blanking
 Codes                   pa_tb_codes.svh       GPS C/A, random and tiered codes
@@ -238,17 +239,70 @@ Doppler at the FFT edge with zero padding          doppler_edges         residua
 Blanking burst across a partial boundary           blanking              burst of 300 samples over the end of partial 0
 Fully blanked interval                             blanking              interval 1 of 3 blanked, BLANKED above N_I
 Secondary chip change inside an interval           tiered_code           25 x 4,092 tiered code, START_CHIP = 1,000
+Secondary chip change inside a 4 ms interval       tiered_e1             25 x 4,092 at 1.023 Mcps, K = 2, direct BOC
+                                                                         then side-band on one satellite, a chip change
+                                                                         inside every interval of every hypothesis
 Abort mid-pass with a job queued                   abort_queued          aborted report of pass 1, next job checked
 Reset mid-pass with a job queued                   reset_mid_pass        access and strobe in the first cycle after it
 Direct-BOC side peaks inside the exclusion zone    boc_direct            no reported peak within 3 of the main peak
+Direct-BOC side peaks, full code                   boc_side_peaks        4,092 chips at 1.023 Mcps, side peaks at h ± 3
+                                                                         found, none reported with X = 3
 Reset at a dump, an FFT and the peak search        reset_each_build      a job running and one queued at each reset
 Abort of a pass of an overrun job                  overrun_short         aborted report after two overrun reports
 ================================================== ===================== ================================================
 
-The 4-ms interval of the tiered case runs at the BPSK(10) rate, where a
-4,092-chip code lasts 0.4 ms. The schedule, the secondary chip change and the
-arithmetic are the same as at 1.023 Mcps, and the test runs ten times faster.
-The direct-BOC test uses 1,364 chips at six samples a chip for the same reason.
+The tiered case and the direct-BOC side peaks run at two sizes. The short
+tests have intervals of 0.4 ms and run about ten times faster than the full
+ones. tiered_code takes the 4,092-chip code at the BPSK(10) rate, and
+boc_direct takes 1,364 chips at six samples a chip.
+
+tiered_e1 takes the 25 x 4,092 tiered code at 1.023 Mcps with one 4 ms
+primary period per interval (1,636,800 cycles). With START_CHIP = 2,400 the
+code offset E_c is 14,402 in direct BOC (START_SAMPLE = 2) and 4,801 in
+side-band mode (START_SAMPLE = 1). For every hypothesis ``E_c + h`` then lies
+between 1 and ``N_I - 1``, so the next replica period, and with it the next
+secondary chip, starts strictly inside every interval (section 3.9 of the
+interface specification). For the satellite it starts about 1,623 chips into
+the interval, inside the fifth partial. Five alternating secondary chips from
+SEC_START make every one of these period starts a chip change, and the test
+checks this for every hypothesis of every interval. The direct-BOC job (P = 12,
+K = 2, pre-sum 2 and a 32-tap low-pass of 2.5 MHz) runs first. The side-band
+job (P = 12, K = 2, pre-sum 8, a 16-tap low-pass of 1 MHz, lobes at
+±1.023 MHz) follows on the same satellite, with SEC_START advanced by the
+periods that have passed. The satellite has 45 dB-Hz, a Doppler of
+-2,250 Hz against a carrier center of -2,500 Hz (1.3 bins) and the code
+Doppler of L1, and both jobs must put their top peak within one hypothesis
+and one bin of it. The minimal build refuses the direct-BOC job with ABSENT
+and runs the side-band job alone.
+
+boc_side_peaks searches a 4,092-chip code in direct BOC at 1.023 Mcps over
+two 4 ms intervals (P = 10, X = 3), with no pre-sum and one tap, so that the
+chip edges stay sharp. The satellite has 60 dB-Hz and is placed from the
+job's first strobe, as STATUS.RUNNING shows it, so that the main peak falls
+on a whole hypothesis. With the main peak between two hypotheses, the side
+peaks would also fall between two. The test requires a local maximum three
+hypotheses either side of the main peak and above ten times the mean cell, no
+reported peak within three of the main peak, and both side peaks next after
+the main peak when the peak rule of section 3.13 is applied to the same cells
+with X = 1. The minimal build checks the ABSENT refusal only.
+
+Both tests are in ``dv/tests.mk``, so ``make test`` runs them with the other
+top-level tests, on seeds 1 and 2 in the default build and seed 3 in the
+minimal build. Their run times are given in the following table. Each run
+was made alone by its ``make test`` rule (for example ``make
+build/test/top.tiered_e1.1.default/status``), three at a time on a shared
+8-core machine, twice, and the table gives the range. A 4 ms interval is
+1,636,800 cycles, and the simulator ran 200,000 to 400,000 cycles a second.
+With them, ``make -j3 test`` ran its 126 runs in 145 s.
+
+================ ======= ===================== ===========
+Test             Build   Intervals of 4 ms     Run time
+================ ======= ===================== ===========
+tiered_e1        default 4 (6.5 M cycles)      19 to 32 s
+tiered_e1        minimal 2 (3.3 M cycles)      8 to 16 s
+boc_side_peaks   default 2 (3.3 M cycles)      9 to 15 s
+boc_side_peaks   minimal none, refusal only    below 1 s
+================ ======= ===================== ===========
 
 4 Running the tests
 ===================
@@ -331,6 +385,13 @@ choice.
 * A report enters the result FIFO in the cycle of the FIFO write on the result
   interface, and JOB_DONE is set in that same cycle.
 * The saturation flags of an overrun report are not checked.
+* A satellite lies at the hypothesis whose replica sample holds its code
+  phase at resampled sample 0, that is the whole part of the position that
+  the plant's geometry gives (section 1.3). A band-limited correlation peak is
+  centered half a hypothesis below that position, so a position just above a
+  whole number leaves two hypotheses almost equal. tiered_e1 and
+  boc_side_peaks check their peaks against the whole part, and the other
+  tests against the position itself.
 
 6 Not yet covered
 =================
