@@ -43,14 +43,15 @@ Item Subject                                    Status and reason
                                                 proof of that has been run.
 4    Detection and implementation loss          Measured by ``make targets`` (40 trials, about 8 minutes on
                                                 8 cores), which continuous integration does not run.
-6    Satellite position of the peak checks      Most top-level tests check the top peak against a satellite
+5    Satellite position of the peak checks      Most top-level tests check the top peak against a satellite
                                                 position (section 1.3 of the test plan) that lies half a
-                                                hypothesis above the center of a band-limited peak, so the
-                                                peak sits at the whole part of it. first_pass_held meets its
+                                                hypothesis above the center of a band-limited peak, because
+                                                a replica sample stands for the code phases from its own
+                                                start up to the next sample. first_pass_held meets its
                                                 one-hypothesis check with no margin (peak at 586, position
-                                                587.0 in all three runs). sideband and boc_saturation allow
-                                                1.5 and 2.0 hypotheses, more than the one of the
-                                                requirements, although their peaks lie within 0.5 of the
-                                                position in every run. tiered_e1 and boc_side_peaks check
-                                                against the whole part, and the other tests are unchanged.
+                                                587.0 in all three runs). strong_signal allows two
+                                                hypotheses, because its clipped dumps flatten the peak over
+                                                two (peak at 69, position 70.2 in all three runs).
+                                                tiered_e1 and boc_side_peaks check against the whole part
+                                                of the position.
 ==== ========================================== ============================================================

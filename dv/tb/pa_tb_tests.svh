@@ -1156,5 +1156,5 @@ task automatic test_sideband();
   host.submit_ok(job);
   wait_idle(550_000);
   check_reports(job_context(0), 1, 0, "side-band");
-  check_found(job_context(0), 0, satellite, "side-band", 1.5);
+  check_found(job_context(0), 0, satellite, "side-band");
 endtask

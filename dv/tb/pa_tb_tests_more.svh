@@ -244,7 +244,7 @@ task automatic test_boc_saturation();
 
   found = job_context(0);
   check_reports(found, 1, 0, "four-period job");
-  check_found(found, 0, satellite, "four-period job", 2.0);
+  check_found(found, 0, satellite, "four-period job");
   if (found != null && found.results.size() > 0) begin
     pa_tb_log::check(found.results[0].acc_sat, "the model sets no ACC_SAT for the strong satellite");
     pa_tb_log::check(found.reports[0].acc_sat, "ACC_SAT is not set in the report");
