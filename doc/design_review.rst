@@ -47,11 +47,11 @@ C1     The next job starts while the previous job's  High      A job starts only
        last sample is still in the FIR, so the                 the previous job's last sample (STATUS.BUSY).
        start clears the history under it.
 C2     Several aborts arrive during one FFT run,     Medium    A descriptor FIFO sits ahead of the FFT. An     abort_burst, unit tests
-       and their descriptors overtake or overwrite             interval that loses a dump is absorbed, so at   fft:short and
+       and their descriptors overtake or overwrite             interval that loses a dump is absorbed, so at   fft:short, fft:full and
        each other. Intervals shorter than the FFT              most one interval waits to be read, and pass    peak:overrun, proof
        read overflow a FIFO of 8 in the same way.              ends and aborts are bounded by the 8 result     pa_fft_reader_order
                                                                reservations. The FIFO never holds more than
-                                                               9 descriptors.
+                                                               9 descriptors and has 9 entries.
 C3     A first pass delayed by a full result FIFO    High      A job starts only with its first entry          first_pass_held
        starts at an unknown n, so its secondary                reserved and its window loaded, so pass 0
        code phase is unknown.                                  always starts at n = 0.
