@@ -123,6 +123,13 @@ module tb_gl
     end
   end
 
+  // ---- Bus monitor ----
+  always @(posedge clk) begin
+    if (scoreboard != null && rst_n === 1'b1)
+      scoreboard.sample_bus(bus.psel, bus.penable, bus.pwrite, bus.pready, bus.pslverr, bus.paddr,
+                            bus.pwdata, bus.pstrb, cycle);
+  end
+
   // ---- Unknown start ----
   // irq comes from registers alone, so it reads unknown before the first
   // edge unless the simulator started the flops from known values.
@@ -282,6 +289,8 @@ module tb_gl
     $display("INFO    control outputs checked in %0d cycles after reset", known_cycles);
     $display("INFO    %0d reports compared with the model, worst latency %0d cycles",
              scoreboard.reports, scoreboard.worst_latency);
+    $display("INFO    %0d pass starts checked, worst job start %0d cycles after its last event",
+             scoreboard.starts_checked, scoreboard.worst_start_delay);
     $display("INFO    %0d cycles simulated", cycle);
     if (pa_tb_log::errors == 0) begin
       $display("TEST %s PASSED", test_name);

@@ -198,11 +198,18 @@ class pa_tb_math;
     end
   endfunction
 
-  // Index of the first input sample of a job whose pass 0 starts at start
-  static function longint job_first_index(pa_tb_job job, longint start);
+  // Input samples from a job's first one to its first selection, less one.
+  // The resampler phase starts at 0x8000_0000 and the first carry comes at
+  // pre-summed sample ceil(2^31 / W_0) - 1.
+  static function longint first_selection_offset(pa_tb_job job);
     longint word = job.code_word(0);
     longint first = ((longint'(1) << 31) + word - 1) / word - 1;
-    return start - (first + 1) * (longint'(1) << job.presum) + 1;
+    return (first + 1) * (longint'(1) << job.presum) - 1;
+  endfunction
+
+  // Index of the first input sample of a job whose pass 0 starts at start
+  static function longint job_first_index(pa_tb_job job, longint start);
+    return start - first_selection_offset(job);
   endfunction
 endclass
 
@@ -328,13 +335,21 @@ class pa_tb_job_model;
   pa_tb_blanker  blanker;
   int            replayed;
   longint        pass_end;
+  longint        pass_start_index;
+  longint        pass_end_index;
+  // Input indices of the first selection of every interval from the end of
+  // the pass before to the start of this one, and of the selection before it
+  longint        boundary_first   [$];
+  longint        boundary_last    [$];
 
   function new(pa_tb_job job, pa_tb_stream stream, pa_tb_blanker blanker, longint pass0_start);
     this.job     = job;
     this.blanker = blanker;
     frontend     = new(job, stream, blanker, pa_tb_math::job_first_index(job, pass0_start));
-    replayed     = 0;
-    pass_end     = -1;
+    replayed         = 0;
+    pass_end         = -1;
+    pass_start_index = -1;
+    pass_end_index   = -1;
   endfunction
 
   // Replica bit of sample r as +1 or -1
@@ -487,11 +502,18 @@ class pa_tb_job_model;
     result.nc_sat    = 0;
 
     // Selections of a waiting pass
+    boundary_first.delete();
+    boundary_last.delete();
+    if (pass_end >= 0) boundary_last.push_back(pass_end_index);
     forever begin
+      longint n;
       if (!frontend.next(index, value_i, value_q)) begin
         problem = $sformatf("stream ends at %0d before the start %0d", index, start);
         return null;
       end
+      n = frontend.selections - 1;
+      if (n % length == 0) boundary_first.push_back(index);
+      if ((n + 1) % length == 0) boundary_last.push_back(index);
       if (index == start) break;
       if (index > start) begin
         problem =
@@ -537,7 +559,9 @@ class pa_tb_job_model;
                       dump_re, dump_im);
       accumulate_interval(result, interval == 0, dump_re, dump_im);
     end
-    pass_end = frontend.selections - 1;
+    pass_end         = frontend.selections - 1;
+    pass_start_index = start;
+    pass_end_index   = result.last_index;
     replayed++;
 
     pa_tb_math::find_peaks(result, job.excl);

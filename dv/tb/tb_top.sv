@@ -127,6 +127,13 @@ module tb_top
     end
   end
 
+  // ---- Bus monitor ----
+  always @(posedge clk) begin
+    if (scoreboard != null && rst_n === 1'b1)
+      scoreboard.sample_bus(bus.psel, bus.penable, bus.pwrite, bus.pready, bus.pslverr, bus.paddr,
+                            bus.pwdata, bus.pstrb, cycle);
+  end
+
   // ---- Cell monitor ----
   always @(posedge clk) begin
     if (monitor != null && rst_n === 1'b1)
@@ -269,6 +276,8 @@ module tb_top
     $display("INFO    %0d reports and %0d cells compared with the model", scoreboard.reports,
              scoreboard.cells_checked);
     $display("INFO    worst report latency of the test %0d cycles", scoreboard.worst_latency);
+    $display("INFO    %0d pass starts checked, worst job start %0d cycles after its last event",
+             scoreboard.starts_checked, scoreboard.worst_start_delay);
     if (pa_tb_log::errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
