@@ -1,5 +1,4 @@
-==============================
-Pasilla-ACQ test plan
+=======================Pasilla-ACQ test plan
 ==============================
 
 1 Testbench
@@ -59,7 +58,8 @@ the index of its first selection, and with the resampler phase starting at
 carrier wipe-off, pre-sum, resampler and FIR of section 3 sample by sample,
 with the word changes of section 3.8 at interval ends. A later pass is replayed
 from the START of its report, which must be a selection of the job at an
-interval boundary after the end of the pass before. The model then forms the
+interval boundary after the end of the pass before. Every START is first held
+against the limits of section 1.3. The model then forms the
 filter sums with saturation, the dumps, the FFT with the exact stage list and
 twiddle rounding of section 3.11, the magnitudes and accumulation of section
 3.12, and the peaks and noise of section 3.13.
@@ -78,6 +78,19 @@ aborted report must carry no peaks, a zero NOISE and BLANKED, and a START
 within one selection spacing of the abort. Where a test places a satellite,
 the top peak must lie within one hypothesis and one bin of the position that
 the plant's geometry gives.
+
+The START of every pass is held against limits that the scoreboard computes
+itself, from the submits and pops seen on the APB pins and one result entry
+for each earlier report. The input sample ``j = 0`` that the START of pass 0
+implies must be a strobe after the submit, after the strobe of the previous
+job's last selection or end token on either port and, with eight entries
+taken, after the pop that freed one, and at most 1,204 cycles after the latest
+of these (1,200 to the start and four to the next strobe). A later pass must
+start with the selection after the pass before when an entry was free at that
+pass's last selection, give or take 8 cycles, and the pass before lasted at
+least 1,200 cycles. A pass held for an entry must start at a boundary that
+section 6.4 targets from the freeing pop, and no later than the first target
+that leaves 1,200 cycles for the window load.
 
 An overrun report (section 9 of the interface specification) is accepted with
 its flag, and must then carry no peaks and a zero NOISE, with START and BLANKED
@@ -392,6 +405,12 @@ choice.
   whole number leaves two hypotheses almost equal. tiered_e1 and
   boc_side_peaks check their peaks against the whole part, and the other
   tests against the position itself.
+=======
+* A job starts at most 1,200 cycles after the latest of its submit, the
+  strobe of the previous job's last selection or end token, and the pop that
+  frees a result entry for its first pass. A window load takes at most 1,200
+  cycles, as section 6.1 of the specification gives.
+* The window of a later pass is loaded while the pass before it runs.
 
 6 Not yet covered
 =================
@@ -401,5 +420,9 @@ implementation-loss targets over 40 seeded trials, which have their own make
 target (``make targets``), the port-level cycle of a job's start (the collision
 sweeps time it from the start command, which may lag it by one cycle), and a
 refused access in the same cycle as a write of IRQ_STATUS.ERROR, which one host
-cannot make. Every run of the test list starts the design from random register
+cannot make. The latest start of a job that follows a job whose report was
+popped unread (the pop sweeps of ``collisions``) is not checked, because that
+job's last selection is unknown, and a later pass that waits for its window
+alone, with an entry free, is checked only for starting at an interval
+boundary. Every run of the test list starts the design from random register
 and memory values drawn from its seed.
