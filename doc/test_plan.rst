@@ -84,8 +84,9 @@ itself, from the submits and pops seen on the APB pins and one result entry
 for each earlier report. The input sample ``j = 0`` that the START of pass 0
 implies must be a strobe after the submit, after the strobe of the previous
 job's last selection or end token on either port and, with eight entries
-taken, after the pop that freed one, and at most 1,204 cycles after the latest
-of these (1,200 to the start and four to the next strobe). A later pass must
+taken, not before the pop that freed one. It must come at most 1,204 cycles
+after the latest of these (1,200 to the start and four to the next strobe),
+and the model then checks that START is its first selection. A later pass must
 start with the selection after the pass before when an entry was free at that
 pass's last selection, give or take 8 cycles, and the pass before lasted at
 least 1,200 cycles. A pass held for an entry must start at a boundary that

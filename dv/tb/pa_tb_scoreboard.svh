@@ -394,9 +394,9 @@ class pa_tb_scoreboard;
   // The job's input sample j = 0 is the first strobe of its port at or after
   // its start, and its first selection follows from the resampler alone. The
   // start comes after the submit, after the previous job's last selection or
-  // end token on either port, and after the pop that frees a result entry
-  // when all eight are taken. It comes at most START_DELAY_MAX cycles after
-  // the latest of these.
+  // end token on either port, and no earlier than the pop that frees a result
+  // entry when all eight are taken. It comes at most START_DELAY_MAX cycles
+  // after the latest of these.
   function void check_job_start(pa_tb_job_context job_context, longint start);
     pa_tb_job         job = job_context.job;
     pa_tb_stream      stream = streams[job.port];
@@ -439,8 +439,10 @@ class pa_tb_scoreboard;
                                    entries, pop_cycles.size()));
         return;
       end
-      if (pop_cycles[entries-RESULT_ENTRIES] + 1 > earliest)
-        earliest = pop_cycles[entries-RESULT_ENTRIES] + 1;
+      // The specification does not say whether an entry freed by a pop can
+      // be reserved in the pop's own cycle, so that cycle is allowed
+      if (pop_cycles[entries-RESULT_ENTRIES] > earliest)
+        earliest = pop_cycles[entries-RESULT_ENTRIES];
       if (pop_cycles[entries-RESULT_ENTRIES] > latest) begin
         latest = pop_cycles[entries-RESULT_ENTRIES];
         limit  = "pop that freed an entry";
