@@ -448,6 +448,10 @@ starts once all of the following hold.
 * The replica window of its first pass has been loaded, which takes about
   1,100 cycles and may overlap the previous job.
 
+The head job starts at most 1,200 cycles after the latest of its submit, the
+strobe of the previous job's last selection or end token, and the pop that
+lets a result entry be reserved for its first pass.
+
 At the start the job gets its sequence number, one more (modulo 8) than the
 job before. The first job after reset gets 0. The start applies from the strobe of
 the job's port in the cycle of the start, or else from the first strobe after
@@ -475,14 +479,15 @@ that have started, and POP frees one. No report is ever dropped.
 6.4 Waiting pass
 ----------------
 
-At the selection that ends a pass, the next pass of the job starts with the
+The window of a job's next pass is loaded while the pass before it runs. At
+the selection that ends a pass, the next pass of the job starts with the
 following selection if an entry can be reserved and its window has been
 loaded. Otherwise the pass waits (STATUS.HELD) and the job's selections go on
 unused. When an entry becomes free it is reserved, and a window load is started
 for the next interval boundary. The pass starts at the first targeted
 boundary at which that window is ready. After each missed target the next
 target lies 2, 4, and so on up to 64 intervals ahead, so that intervals
-shorter than a window load, which takes about 1,100 cycles, cannot hold the
+shorter than a window load, which takes at most 1,200 cycles, cannot hold the
 pass forever. The waiting pass keeps its
 code offset and Doppler step, and its replica follows ``r = n + E_c + h`` at
 its real ``n``, so the secondary chip advances with the skipped periods. The
@@ -595,7 +600,7 @@ FIR                                    32 taps in 16 cycles per output
 Filter                                 16 cycles per sample, 16 per partial dump
 FFT                                    about 16,400 cycles per interval, whatever P
 Report                                 within 20,000 cycles of the last selection
-Window load                            about 1,100 cycles
+Window load                            about 1,100 cycles, at most 1,200
 ====================================== ==========================================
 
 An interval's FFT reads its coherent RAM for about 16,400 cycles after its last

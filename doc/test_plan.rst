@@ -1,4 +1,5 @@
-=======================Pasilla-ACQ test plan
+==============================
+Pasilla-ACQ test plan
 ==============================
 
 1 Testbench
@@ -406,7 +407,6 @@ choice.
   whole number leaves two hypotheses almost equal. tiered_e1 and
   boc_side_peaks check their peaks against the whole part, and the other
   tests against the position itself.
-=======
 * A job starts at most 1,200 cycles after the latest of its submit, the
   strobe of the previous job's last selection or end token, and the pop that
   frees a result entry for its first pass. A window load takes at most 1,200
