@@ -5,47 +5,48 @@
 module pa_mf_sva
   import pa_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                                      clk,
+    input logic                                      rst_n,
     // Sample ports and FIFO
-    input logic                  sample0_valid,
-    input logic                  sample1_valid,
-    input logic                  fifo_push,
-    input logic                  fifo_push_used,
-    input logic                  fifo_pop,
-    input logic     [      31:0] fifo_push_data,
-    input logic     [      31:0] fifo_head_data,
-    input logic                  head_first_pass,
+    input logic                                      sample0_valid,
+    input logic                                      sample1_valid,
+    input logic                                      fifo_push,
+    input logic                                      fifo_push_used,
+    input logic                                      fifo_pop,
+    input logic     [           31:0]                fifo_push_data,
+    input logic     [           31:0]                fifo_head_data,
+    input logic                                      head_first_pass,
     // Pass records
-    input logic                  record_push,
-    input logic                  record_pop,
+    input logic                                      record_push,
+    input logic                                      record_pop,
     // Sweeps
-    input logic                  sweep_busy,
-    input logic     [FOLD_W-1:0] sweep_fold,
-    input logic                  sweep_sample,
-    input logic                  sweep_dump,
-    input logic                  sweep_clear,
-    input logic                  sweep_last_part,
-    input logic                  start_sample,
-    input logic                  start_dump,
-    input logic                  start_clear,
-    input logic                  start_abort,
+    input logic                                      sweep_busy,
+    input logic     [     FOLD_W-1:0]                sweep_fold,
+    input logic                                      sweep_sample,
+    input logic                                      sweep_dump,
+    input logic                                      sweep_clear,
+    input logic                                      sweep_last_part,
+    input logic                                      start_sample,
+    input logic                                      start_dump,
+    input logic                                      start_clear,
+    input logic                                      start_abort,
     // Replica window
-    input logic                  window_read,
-    input logic                  window_advance,
-    input logic                  window_swap,
+    input logic                                      window_read,
+    input logic     [FOLD_COPIES-1:0][NUM_FOLDS-1:0] window_fold_select,
+    input logic                                      window_advance,
+    input logic                                      window_swap,
     // Accumulator RAM
-    input logic                  ram_read,
-    input logic     [  FOLD_W:0] ram_read_addr,
-    input logic                  ram_write,
-    input logic     [  FOLD_W:0] ram_write_addr,
+    input logic                                      ram_read,
+    input logic     [       FOLD_W:0]                ram_read_addr,
+    input logic                                      ram_write,
+    input logic     [       FOLD_W:0]                ram_write_addr,
     // Dump interface and job end
-    input logic                  row_valid,
-    input logic     [PART_W-1:0] row_part,
-    input logic     [FOLD_W-1:0] row_fold,
-    input logic                  desc_valid,
-    input pa_desc_t              desc,
-    input logic                  job_end
+    input logic                                      row_valid,
+    input logic     [     PART_W-1:0]                row_part,
+    input logic     [     FOLD_W-1:0]                row_fold,
+    input logic                                      desc_valid,
+    input pa_desc_t                                  desc,
+    input logic                                      job_end
 );
 
   localparam int ROWS = 2 * NUM_FOLDS;
@@ -244,6 +245,20 @@ module pa_mf_sva
   assert property (@(posedge clk) disable iff (!checking)
       window_read |-> sweep_busy && sweep_sample);
 
+  // The window outputs are flops set a cycle ahead, so each must match the
+  // sweep state of its own cycle.
+  window_read_each_fold :
+  assert property (@(posedge clk) disable iff (!checking)
+      sweep_busy && sweep_sample |-> window_read);
+
+  window_advance_taken :
+  assert property (@(posedge clk) disable iff (!checking)
+      sweep_end && sweep_sample |-> window_advance);
+
+  window_fold_selected :
+  assert property (@(posedge clk) disable iff (!checking)
+      window_fold_select == {FOLD_COPIES{NUM_FOLDS'(1'b1) << sweep_fold}});
+
   // --------------------------------------------------------------------------
   // Accumulator RAM
   // --------------------------------------------------------------------------
@@ -336,39 +351,40 @@ module pa_mf_sva
 endmodule
 
 bind pa_mf pa_mf_sva u_pa_mf_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .sample0_valid  (samples0.valid),
-    .sample1_valid  (samples1.valid),
-    .fifo_push      (fifo_push),
-    .fifo_push_used (fifo_push && !in_sample.tag.end_token),
-    .fifo_pop       (fifo_pop),
-    .fifo_push_data (32'(in_entry)),
-    .fifo_head_data (32'(fifo_head_bits)),
-    .head_first_pass(fifo_head.first_pass),
-    .record_push    (pass.record_valid),
-    .record_pop     (record_pop),
-    .sweep_busy     (sweep_busy),
-    .sweep_fold     (sweep_fold),
-    .sweep_sample   (sweep_kind == SWEEP_SAMPLE),
-    .sweep_dump     (sweep_kind == SWEEP_DUMP),
-    .sweep_clear    (sweep_kind == SWEEP_CLEAR),
-    .sweep_last_part(sweep_entry.last_part),
-    .start_sample   (start_sample),
-    .start_dump     (start_dump),
-    .start_clear    (start_clear),
-    .start_abort    (start_abort),
-    .window_read    (window.read),
-    .window_advance (window.advance),
-    .window_swap    (window.swap),
-    .ram_read       (u_datapath.read),
-    .ram_read_addr  (u_datapath.read_addr),
-    .ram_write      (u_datapath.write),
-    .ram_write_addr (u_datapath.write_addr),
-    .row_valid      (dump.row_valid),
-    .row_part       (dump.row_part),
-    .row_fold       (dump.row_fold),
-    .desc_valid     (dump.desc_valid),
-    .desc           (dump.desc),
-    .job_end        (pass.job_end)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sample0_valid     (samples0.valid),
+    .sample1_valid     (samples1.valid),
+    .fifo_push         (fifo_push),
+    .fifo_push_used    (fifo_push && !in_sample.tag.end_token),
+    .fifo_pop          (fifo_pop),
+    .fifo_push_data    (32'(in_entry)),
+    .fifo_head_data    (32'(fifo_head_bits)),
+    .head_first_pass   (fifo_head.first_pass),
+    .record_push       (pass.record_valid),
+    .record_pop        (record_pop),
+    .sweep_busy        (sweep_busy),
+    .sweep_fold        (sweep_fold),
+    .sweep_sample      (sweep_kind == SWEEP_SAMPLE),
+    .sweep_dump        (sweep_kind == SWEEP_DUMP),
+    .sweep_clear       (sweep_kind == SWEEP_CLEAR),
+    .sweep_last_part   (sweep_entry.last_part),
+    .start_sample      (start_sample),
+    .start_dump        (start_dump),
+    .start_clear       (start_clear),
+    .start_abort       (start_abort),
+    .window_read       (window.read),
+    .window_fold_select(window.fold_select),
+    .window_advance    (window.advance),
+    .window_swap       (window.swap),
+    .ram_read          (u_datapath.read),
+    .ram_read_addr     (u_datapath.read_addr),
+    .ram_write         (u_datapath.write),
+    .ram_write_addr    (u_datapath.write_addr),
+    .row_valid         (dump.row_valid),
+    .row_part          (dump.row_part),
+    .row_fold          (dump.row_fold),
+    .desc_valid        (dump.desc_valid),
+    .desc              (dump.desc),
+    .job_end           (pass.job_end)
 );

@@ -71,11 +71,11 @@ module pa_code
     );
 
     pa_code_window u_window (
-        .clk   (clk),
-        .shift (gen_step[g]),
-        .bit_in(gen_bit[g]),
-        .fold  (window.fold),
-        .slice (win_slice[g])
+        .clk        (clk),
+        .shift      (gen_step[g]),
+        .bit_in     (gen_bit[g]),
+        .fold_select(window.fold_select),
+        .slice      (win_slice[g])
     );
   end
 

@@ -5,12 +5,14 @@
 module pa_code_window
   import pa_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 shift,
-    input  logic                 bit_in,
-    input  logic [   FOLD_W-1:0] fold,
-    output logic [NUM_LANES-1:0] slice
+    input  logic                                  clk,
+    input  logic                                  shift,
+    input  logic                                  bit_in,
+    input  logic [FOLD_COPIES-1:0][NUM_FOLDS-1:0] fold_select,
+    output logic [  NUM_LANES-1:0]                slice
 );
+
+  localparam int COPY_LANES = NUM_LANES / FOLD_COPIES;
 
   logic [NUM_HYP-1:0] bits_q;
 
@@ -21,6 +23,14 @@ module pa_code_window
     end
   end
 
-  assign slice = bits_q[fold*NUM_LANES+:NUM_LANES];
+  // One-hot fold select, an AND-OR of the 16 folds of each lane
+  always_comb begin
+    slice = '0;
+    for (int f = 0; f < NUM_FOLDS; f++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        slice[lane] = slice[lane] | (fold_select[lane/COPY_LANES][f] & bits_q[f*NUM_LANES+lane]);
+      end
+    end
+  end
 
 endmodule

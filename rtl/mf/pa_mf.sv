@@ -64,6 +64,7 @@ module pa_mf
 
   localparam int ENTRY_W = $bits(entry_t);
   localparam logic [FOLD_W-1:0] LAST_FOLD = FOLD_W'(NUM_FOLDS - 1);
+  localparam logic [FOLD_W-1:0] NEXT_TO_LAST_FOLD = FOLD_W'(NUM_FOLDS - 2);
 
   // --------------------------------------------------------------------------
   // Sample FIFO
@@ -77,7 +78,14 @@ module pa_mf
   logic                     fifo_pop;
   logic                     fifo_empty;
   logic       [ENTRY_W-1:0] fifo_head_bits;
+  logic                     fifo_next_empty;
+  // The swap takes the first-pass flag from the next head, and only the
+  // start flags of the next head are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_t                   fifo_head;
+  logic       [ENTRY_W-1:0] fifo_next_head_bits;
+  entry_t                   fifo_next_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_valid = samples0.valid || samples1.valid;
   assign in_sample = samples0.valid ? samples0.sample : samples1.sample;
@@ -100,16 +108,19 @@ module pa_mf
       .DEPTH(MF_FIFO_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_sample_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fifo_push),
-      .push_data(in_entry),
-      .pop      (fifo_pop),
-      .head     (fifo_head_bits),
-      .empty    (fifo_empty)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (fifo_push),
+      .push_data (in_entry),
+      .pop       (fifo_pop),
+      .head      (fifo_head_bits),
+      .empty     (fifo_empty),
+      .next_head (fifo_next_head_bits),
+      .next_empty(fifo_next_empty)
   );
 
-  assign fifo_head = entry_t'(fifo_head_bits);
+  assign fifo_head      = entry_t'(fifo_head_bits);
+  assign fifo_next_head = entry_t'(fifo_next_head_bits);
 
   // --------------------------------------------------------------------------
   // Pass record FIFO
@@ -271,10 +282,67 @@ module pa_mf
   // The swap is pulsed while the sample is chosen, one cycle before its first
   // fold read. The advance comes with the last fold read, which still sees
   // the window before the slide.
-  assign window.read    = sweep_busy && (sweep_kind == SWEEP_SAMPLE);
-  assign window.fold    = sweep_fold;
-  assign window.advance = sweep_end && (sweep_kind == SWEEP_SAMPLE);
-  assign window.swap    = start_sample && fifo_head.first_pass;
+  //
+  // Every window output leaves from a flop, so that the code unit's wide fold
+  // select and generator steps start at its ports. Each flop is set a cycle
+  // ahead, from the sweep choice that the state above will make in the next
+  // cycle and from the FIFO's next head. The read port of the accumulator RAM,
+  // which fans out to 45 macros, is set the same way. Its address holds
+  // between reads, so that synthesis cannot join it with the sweep state.
+  logic                                  sweep_ending;
+  logic                                  fold_step;
+  logic [     FOLD_W-1:0]                fold_next;
+  logic                                  free_next;
+  logic                                  dump_next;
+  logic                                  clear_next;
+  logic                                  used_next;
+  logic                                  sample_next;
+  logic                                  sweep_clears;
+  logic                                  read_next;
+  logic                                  ram_read_next;
+  logic                                  window_read_q;
+  logic [FOLD_COPIES-1:0][NUM_FOLDS-1:0] window_select_q;
+  logic                                  window_advance_q;
+  logic                                  window_swap_q;
+  logic                                  ram_read_q;
+  logic [       FOLD_W:0]                ram_read_addr_q;
+
+  assign sweep_ending = sweep_busy && (sweep_fold == NEXT_TO_LAST_FOLD);
+  assign fold_step = sweep_busy && !sweep_end;
+  assign sweep_clears = (sweep_kind == SWEEP_CLEAR);
+  assign fold_next = sweep_start ? '0 : fold_step ? sweep_fold + 1'b1 : sweep_fold;
+  assign free_next = !sweep_start && (sweep_free || sweep_ending);
+  assign dump_next = sweep_ending && (sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_part;
+  assign clear_next = clear_pending && !start_clear;
+  assign used_next = !fifo_next_empty && !fifo_next_head.end_token;
+  assign sample_next = free_next && !dump_next && !clear_next && used_next;
+  assign read_next = sweep_start ? start_sample : fold_step && (sweep_kind == SWEEP_SAMPLE);
+  assign ram_read_next = sweep_start ? start_sample || start_dump : fold_step && !sweep_clears;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_read_q    <= 1'b0;
+      window_select_q  <= '{default: NUM_FOLDS'(1'b1)};
+      window_advance_q <= 1'b0;
+      window_swap_q    <= 1'b0;
+      ram_read_q       <= 1'b0;
+      ram_read_addr_q  <= '0;
+    end else begin
+      window_read_q    <= read_next;
+      window_select_q  <= '{default: NUM_FOLDS'(1'b1) << fold_next};
+      window_advance_q <= sweep_ending && (sweep_kind == SWEEP_SAMPLE);
+      window_swap_q    <= sample_next && fifo_next_head.first_pass;
+      ram_read_q       <= ram_read_next;
+      if (ram_read_next) begin
+        ram_read_addr_q <= {read_half ^ sweep_end, fold_next};
+      end
+    end
+  end
+
+  assign window.read        = window_read_q;
+  assign window.fold_select = window_select_q;
+  assign window.advance     = window_advance_q;
+  assign window.swap        = window_swap_q;
 
   // --------------------------------------------------------------------------
   // Fold pipeline
@@ -352,8 +420,8 @@ module pa_mf
   pa_mf_datapath u_datapath (
       .clk       (clk),
       .rst_n     (rst_n),
-      .read      (sweep_busy && (sweep_kind != SWEEP_CLEAR)),
-      .read_addr ({read_half, sweep_fold}),
+      .read      (ram_read_q),
+      .read_addr (ram_read_addr_q),
       .slice     (window.slice),
       .accumulate(add_stage.valid && (add_stage.kind == SWEEP_SAMPLE)),
       .plus_i    (plus_i),

@@ -26,6 +26,7 @@ package pa_pkg;
   localparam int RESULT_DEPTH  = 8;
   localparam int DESC_FIFO_DEPTH = 9;
   localparam int MF_FIFO_DEPTH = 4;
+  localparam int FOLD_COPIES   = 4;
 
   // --------------------------------------------------------------------------
   // Index widths

@@ -247,27 +247,27 @@ module tb_code;
     end
     if (!pending_valid && preload.done) fail("done without a pending preload");
 
-    writes.write    = 1'b0;
-    writes.buffer   = 1'b0;
-    writes.addr     = '0;
-    writes.data     = '0;
-    writes.strb     = 4'hF;
-    preload.request = 1'b0;
-    window.read     = 1'b0;
-    window.fold     = '0;
-    window.advance  = 1'b0;
-    window.swap     = 1'b0;
-    check_slice     = 1'b0;
-    expect_swapped  = 1'b0;
+    writes.write       = 1'b0;
+    writes.buffer      = 1'b0;
+    writes.addr        = '0;
+    writes.data        = '0;
+    writes.strb        = 4'hF;
+    preload.request    = 1'b0;
+    window.read        = 1'b0;
+    window.fold_select = '0;
+    window.advance     = 1'b0;
+    window.swap        = 1'b0;
+    check_slice        = 1'b0;
+    expect_swapped     = 1'b0;
     request_age++;
 
     // Filter: 16 fold reads per sample, then the advance
     want_swap = 1'b0;
     if (active_valid && reading) begin
       window.read = 1'b1;
-      window.fold = FOLD_W'(fold);
+      window.fold_select = {FOLD_COPIES{NUM_FOLDS'(1'b1) << fold}};
       check_slice = 1'b1;
-      check_base  = advances + fold * NUM_LANES;
+      check_base = advances + fold * NUM_LANES;
       for (int l = 0; l < NUM_LANES; l++) check_bits[l] = expected[check_base+l];
       if (fold == FOLD_CYCLES - 1) begin
         reading       = 1'b0;
@@ -358,17 +358,17 @@ module tb_code;
   endtask
 
   task automatic idle_inputs();
-    writes.write    = 1'b0;
-    writes.buffer   = 1'b0;
-    writes.addr     = '0;
-    writes.data     = '0;
-    writes.strb     = 4'hF;
-    preload.request = 1'b0;
-    preload.cfg     = '0;
-    window.read     = 1'b0;
-    window.fold     = '0;
-    window.advance  = 1'b0;
-    window.swap     = 1'b0;
+    writes.write       = 1'b0;
+    writes.buffer      = 1'b0;
+    writes.addr        = '0;
+    writes.data        = '0;
+    writes.strb        = 4'hF;
+    preload.request    = 1'b0;
+    preload.cfg        = '0;
+    window.read        = 1'b0;
+    window.fold_select = '0;
+    window.advance     = 1'b0;
+    window.swap        = 1'b0;
   endtask
 
   initial begin

@@ -173,6 +173,22 @@ module tb_mf;
 
   assign window.slice = slice_q;
 
+  // Fold of a lane, from the one-hot select copy that serves it, or -1 when
+  // that copy is not one-hot
+  function automatic int selected_fold(input int lane);
+    logic [NUM_FOLDS-1:0] select;
+    select = window.fold_select[lane/(NUM_LANES/FOLD_COPIES)];
+    if (!$onehot(select)) begin
+      return -1;
+    end
+    for (int f = 0; f < NUM_FOLDS; f++) begin
+      if (select[f]) begin
+        return f;
+      end
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       standby_loaded    = 1'b0;
@@ -181,7 +197,13 @@ module tb_mf;
       window_active     = {NUM_HYP / 32{$urandom()}};
     end else begin
       if (window.read) begin
-        slice_q <= window_active[window.fold*NUM_LANES+:NUM_LANES];
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (selected_fold(lane) < 0) begin
+            fail($sformatf("fold select of lane %0d is not one-hot", lane));
+          end else begin
+            slice_q[lane] <= window_active[selected_fold(lane)*NUM_LANES+lane];
+          end
+        end
       end else begin
         slice_q <= {NUM_LANES / 32{$urandom()}};
       end
