@@ -36,7 +36,7 @@ module pa_seq_schedule
     // Selection of the running job's port, in the cycle after sel
     input  logic                      job_sel,
     input  logic        [INDEX_W-1:0] job_index,
-    input  logic        [COUNT_W-1:0] job_blanked,
+    input  logic        [COUNT_W-1:0] job_pass_blanked,
     output pa_tag_t                   job_tag,
     output logic                      job_retune,
     output pa_retune_t                job_words,
@@ -97,7 +97,6 @@ module pa_seq_schedule
   logic       [           6:0] countdown_r;
   logic                        next_snapped_r;
   logic       [   INDEX_W-1:0] pass_index_r;
-  logic       [   COUNT_W-1:0] pass_blanked_r;
 
   // --------------------------------------------------------------------------
   // Prepared flags and sums, one cycle behind the state
@@ -265,7 +264,7 @@ module pa_seq_schedule
       if (ends_interval_q && ends_pass_q) begin
         record_push    = 1'b1;
         record.start   = pass_index_r;
-        record.blanked = job_blanked - pass_blanked_r;
+        record.blanked = job_pass_blanked;
         record.last_job = cur_last;
         if (cur_last) begin
           state_d = RUN_IDLE;
@@ -348,7 +347,6 @@ module pa_seq_schedule
       countdown_r     <= '0;
       next_snapped_r  <= 1'b0;
       pass_index_r    <= '0;
-      pass_blanked_r  <= '0;
     end else if (start) begin
       state_r         <= RUN_ACTIVE;
       first_job_r     <= 1'b1;
@@ -378,8 +376,7 @@ module pa_seq_schedule
       countdown_r     <= countdown_d;
       next_snapped_r  <= next_snapped_d;
       if (first_pass_tagged) begin
-        pass_index_r   <= job_index;
-        pass_blanked_r <= job_blanked;
+        pass_index_r <= job_index;
       end
     end
   end
