@@ -18,18 +18,22 @@ module pa_mf_fifo_formal #(
 
   logic [WIDTH-1:0] head;
   logic             empty;
+  logic [WIDTH-1:0] next_head;
+  logic             next_empty;
 
   pa_mf_fifo #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (push),
-      .push_data(push_data),
-      .pop      (pop),
-      .head     (head),
-      .empty    (empty)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_data (push_data),
+      .pop       (pop),
+      .head      (head),
+      .empty     (empty),
+      .next_head (next_head),
+      .next_empty(next_empty)
   );
 
   // ---- Reset in the first cycle ----
@@ -97,6 +101,25 @@ module pa_mf_fifo_formal #(
       assert (model_level <= LEVEL_W'(DEPTH));
       if (tracked) assert (ahead < model_level);
       if (tracked && ahead == '0) assert (head == tracked_data);
+    end
+  end
+
+  // ---- Lookahead ----
+  // Next head and next empty are the head and empty of the following cycle.
+  logic             ahead_valid;
+  logic [WIDTH-1:0] ahead_head;
+  logic             ahead_empty;
+
+  always_ff @(posedge clk) begin
+    ahead_valid <= rst_n;
+    ahead_head  <= next_head;
+    ahead_empty <= next_empty;
+  end
+
+  always_comb begin
+    if (rst_n && ahead_valid) begin
+      assert (empty == ahead_empty);
+      if (!empty) assert (head == ahead_head);
     end
   end
 
