@@ -22,6 +22,7 @@ module pa_seq
   // next strobe, and a selection follows its strobe by up to two cycles.
   localparam logic [1:0] START_GUARD = 2'd3;
   localparam logic [3:0] ENTRIES = 4'(RESULT_DEPTH);
+  localparam int HALF_W = NCO_W / 2;
 
   // --------------------------------------------------------------------------
   // Selection capture
@@ -71,47 +72,65 @@ module pa_seq
   // --------------------------------------------------------------------------
   // Running job
   // --------------------------------------------------------------------------
-  pa_job_t                  job_r;
-  logic    [     SEQ_W-1:0] seq_r;
-  logic    [     SEQ_W-1:0] next_seq_r;
-  logic                     ctx_r;
-  logic                     busy_r;
-  logic    [           3:0] reserved_r;
-  logic                     six_spc;
-  logic                     sideband;
-  logic    [           2:0] periods;
-  logic    [          16:0] span_r;
-  logic    [INTERVAL_W-1:0] interval_len_r;
-  logic    [INTERVAL_W-1:0] interval_last_r;
-  logic    [INTERVAL_W-1:0] partial_limit_r;
-  logic                     start_go;
-  logic                     head_sideband;
+  pa_job_t                      job_r;
+  logic        [     SEQ_W-1:0] seq_r;
+  logic        [     SEQ_W-1:0] next_seq_r;
+  logic                         ctx_r;
+  logic                         busy_r;
+  logic        [           3:0] reserved_r;
+  logic                         six_spc;
+  logic                         sideband;
+  logic        [           2:0] periods;
+  logic        [          16:0] span_r;
+  logic        [INTERVAL_W-1:0] interval_len_r;
+  logic        [INTERVAL_W-1:0] interval_last_r;
+  logic        [INTERVAL_W-1:0] partial_limit_r;
+  logic                         start_go;
+  logic                         head_sideband;
+  logic                         port_r;
+  logic        [     NCO_W-1:0] head_lobe;
 
-  logic                     running;
-  logic                     held;
-  logic                     reserve;
-  logic                     abort_pending;
-  logic                     last_job_now;
-  logic                     last_job_next;
-  logic                     head_window_free;
-  logic                     head_ready;
-  logic                     next_ready;
-  logic                     target_ready;
-  logic                     swap_pending;
-  logic                     builder_busy;
-  logic                     builder_cancel;
-  logic                     first_pass_tagged;
-  logic                     snap;
-  logic                     snap_target;
-  logic    [ SEC_IDX_W-1:0] snap_sec;
-  logic    [           6:0] snap_distance;
-  logic                     grid_load_r;
-  logic                     advance;
+  logic                         running;
+  logic                         held;
+  logic                         reserve;
+  logic                         abort_pending;
+  logic                         last_job_now;
+  logic                         last_job_next;
+  logic                         head_window_free;
+  logic                         head_ready;
+  logic                         next_ready;
+  logic                         target_ready;
+  logic                         swap_pending;
+  logic                         builder_busy;
+  logic                         builder_cancel;
+  logic                         first_pass_tagged;
+  logic                         snap;
+  logic                         snap_target;
+  logic        [ SEC_IDX_W-1:0] snap_sec;
+  logic        [           6:0] snap_distance;
+  logic                         grid_load_r;
+  pa_festart_t                  start_cfg_r;
+  logic                         advance;
 
   assign six_spc = (job_r.mode == MODE_BOC_DIR);
   assign sideband = (job_r.mode == MODE_BOC_SIDE);
   assign periods = 3'(job_r.periods_m1) + 3'd1;
   assign head_sideband = (jobs.head.mode == MODE_BOC_SIDE);
+  assign head_lobe = head_sideband ? jobs.head.lobe : '0;
+
+  // The start words are summed from the queue head in the start cycle. Each
+  // sum is built in 16-bit halves, the high half for both carries, so that
+  // no carry chain is longer than 17 bits.
+  function automatic logic [NCO_W-1:0] split_sum(input logic [NCO_W-1:0] a,
+                                                 input logic [NCO_W-1:0] b);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] high_carried;
+    low          = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(b[HALF_W-1:0]);
+    high         = a[NCO_W-1:HALF_W] + b[NCO_W-1:HALF_W];
+    high_carried = a[NCO_W-1:HALF_W] + b[NCO_W-1:HALF_W] + HALF_W'(1);
+    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
+  endfunction
 
   assign start_go = jobs.head_valid && !running && !busy_r && (reserved_r < ENTRIES) && head_ready;
 
@@ -128,10 +147,12 @@ module pa_seq
       busy_r      <= 1'b0;
       reserved_r  <= '0;
       grid_load_r <= 1'b0;
+      port_r      <= 1'b1;
     end else begin
       grid_load_r <= start_go;
       if (start_go) begin
         job_r      <= jobs.head;
+        port_r     <= jobs.head.port;
         seq_r      <= next_seq_r;
         next_seq_r <= next_seq_r + 1'b1;
         ctx_r      <= !ctx_r;
@@ -201,6 +222,7 @@ module pa_seq
       .six_spc       (six_spc),
       .sideband      (sideband),
       .load          (grid_load_r),
+      .load_rate     (start_cfg_r.words.rate),
       .advance       (advance),
       .cur_pass      (cur_pass),
       .cur_last      (cur_last),
@@ -227,7 +249,11 @@ module pa_seq
   logic        record_push;
   pa_passrec_t record;
 
-  assign job_port = job_r.port;
+  // The sequencer reads a copy of the job's port, which steers the selection
+  // flags and the wide index and count choices, and leaves the port register
+  // to the status outputs alone. The copy resets to the other port, which no
+  // selection reads before a start, so that synthesis cannot join the two.
+  assign job_port = port_r;
   assign job_sel  = running && sel_r[job_port] && !stale_r[job_port];
 
   pa_seq_schedule u_schedule (
@@ -350,12 +376,11 @@ module pa_seq
   // --------------------------------------------------------------------------
   // Answers, two cycles after each selection
   // --------------------------------------------------------------------------
-  logic        [NUM_PORTS-1:0] tag_valid_r;
-  pa_tag_t                     tag_r       [NUM_PORTS];
-  logic        [NUM_PORTS-1:0] retune_r;
-  pa_retune_t                  words_r;
-  logic        [NUM_PORTS-1:0] start_r;
-  pa_festart_t                 start_cfg_r;
+  logic       [NUM_PORTS-1:0] tag_valid_r;
+  pa_tag_t                    tag_r       [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] retune_r;
+  pa_retune_t                 words_r;
+  logic       [NUM_PORTS-1:0] start_r;
 
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_answer
     always_ff @(posedge clk) begin
@@ -384,9 +409,8 @@ module pa_seq
         words_r <= job_words;
       end
       if (start_go) begin
-        start_cfg_r.words.carr  <= head_sideband ? jobs.head.carr_start + jobs.head.lobe :
-                                                   jobs.head.carr_start;
-        start_cfg_r.words.rate <= jobs.head.rate + jobs.head.cdopp_start;
+        start_cfg_r.words.carr <= split_sum(jobs.head.carr_start, head_lobe);
+        start_cfg_r.words.rate <= split_sum(jobs.head.rate, jobs.head.cdopp_start);
         start_cfg_r.presum_log2 <= jobs.head.presum_log2;
         start_cfg_r.tap_bank <= jobs.head.tap_bank;
         start_cfg_r.out_shift <= jobs.head.out_shift;
