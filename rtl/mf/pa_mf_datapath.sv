@@ -39,6 +39,7 @@ module pa_mf_datapath
   logic [ACC_ROW_W-1:0] write_row;
   logic [NUM_LANES-1:0] lane_saturated;
   logic [NUM_LANES-1:0] lane_clipped;
+  logic                 accumulated;
 
   // ---- Accumulator RAM ----
   // Rows 0 to 15 and 16 to 31 are the two halves. A row is written three
@@ -80,13 +81,16 @@ module pa_mf_datapath
   end
 
   // ---- Saturation and clipping events ----
+  // The lanes' saturation flags come a cycle after their add stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sat_event  <= 1'b0;
-      clip_event <= 1'b0;
+      accumulated <= 1'b0;
+      sat_event   <= 1'b0;
+      clip_event  <= 1'b0;
     end else begin
-      sat_event  <= accumulate && (|lane_saturated);
-      clip_event <= dumping && (|lane_clipped);
+      accumulated <= accumulate;
+      sat_event   <= accumulated && (|lane_saturated);
+      clip_event  <= dumping && (|lane_clipped);
     end
   end
 

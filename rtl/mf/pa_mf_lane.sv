@@ -16,8 +16,8 @@ module pa_mf_lane
     input  logic signed [  SAMPLE_W:0] minus_q,
     input  logic                       accumulate,
     input  logic        [         3:0] prescale,
-    output logic                       saturated,
     // Write stage
+    output logic                       saturated,
     input  logic                       round,
     output logic        [ 2*ACC_W-1:0] write_word,
     output logic                       clipped,
@@ -38,6 +38,7 @@ module pa_mf_lane
   logic [2*ACC_W-1:0] read_q;
   logic               replica_q;
   logic [        1:0] part_saturated;
+  logic               saturated_q;
   logic [        1:0] part_clipped;
 
   // ---- Read registers ----
@@ -98,7 +99,14 @@ module pa_mf_lane
     assign dump_word[part*DUMP_W+:DUMP_W] = $unsigned(dump_q);
   end
 
-  assign saturated = |part_saturated;
+  // ---- Saturation flag ----
+  // The flag leaves from a flop, a cycle after its add, so that the OR over
+  // all lanes does not follow the operands' fan-out and the carry chain.
+  always_ff @(posedge clk) begin
+    saturated_q <= |part_saturated;
+  end
+
+  assign saturated = saturated_q;
   assign clipped   = |part_clipped;
 
 endmodule
