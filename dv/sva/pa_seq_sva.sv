@@ -34,7 +34,9 @@ module pa_seq_sva
     input logic                      record_push,
     input pa_passrec_t               record,
     input logic        [COUNT_W-1:0] job_blanked,
-    input logic        [COUNT_W-1:0] pass_base
+    input logic        [COUNT_W-1:0] pass_base,
+    input logic                      port_copy,
+    input logic                      data_port_copy
 );
 
   // --------------------------------------------------------------------------
@@ -215,6 +217,11 @@ module pa_seq_sva
   a_job_end_busy :
   assert property (@(posedge clk) disable iff (!rst_n) job_end |-> busy_r);
 
+  // The copies of the job's port must hold the port at every selection.
+  a_port_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_sel |-> (port_copy == job_r.port) && (data_port_copy == job_r.port));
+
   a_no_selection_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) start_go |-> ##1 !job_sel [* 4]);
 
@@ -246,5 +253,7 @@ bind pa_seq pa_seq_sva u_pa_seq_sva (
     .record_push    (record_push),
     .record         (record),
     .job_blanked    (blanked_r[job_r.port]),
-    .pass_base      (pass_base_r)
+    .pass_base      (pass_base_r),
+    .port_copy      (port_r),
+    .data_port_copy (data_port_r)
 );

@@ -88,6 +88,7 @@ module pa_seq
   logic                         start_go;
   logic                         head_sideband;
   logic                         port_r;
+  logic                         data_port_r;
   logic        [     NCO_W-1:0] head_lobe;
 
   logic                         running;
@@ -148,8 +149,12 @@ module pa_seq
       reserved_r  <= '0;
       grid_load_r <= 1'b0;
       port_r      <= 1'b1;
+      data_port_r <= 1'b0;
     end else begin
       grid_load_r <= start_go;
+      if (grid_load_r) begin
+        data_port_r <= port_r;
+      end
       if (start_go) begin
         job_r      <= jobs.head;
         port_r     <= jobs.head.port;
@@ -249,10 +254,13 @@ module pa_seq
   logic        record_push;
   pa_passrec_t record;
 
-  // The sequencer reads a copy of the job's port, which steers the selection
-  // flags and the wide index and count choices, and leaves the port register
-  // to the status outputs alone. The copy resets to the other port, which no
-  // selection reads before a start, so that synthesis cannot join the two.
+  // The job's port is held three times, so that no copy has a large fan-out
+  // on a control path. The port register feeds the status outputs alone, a
+  // copy steers the selection flags, and a second copy the wide index and
+  // count choices. The first copy resets to the other port, which no
+  // selection reads before a start, and the second follows it a cycle after
+  // the start, well before the first selection, so that synthesis cannot join
+  // any two of them.
   assign job_port = port_r;
   assign job_sel  = running && sel_r[job_port] && !stale_r[job_port];
 
@@ -278,8 +286,8 @@ module pa_seq
       .nxt_rate         (nxt_rate),
       .advance          (advance),
       .job_sel          (job_sel),
-      .job_index        (index_r[job_port]),
-      .job_pass_blanked (pass_blanked[job_port]),
+      .job_index        (index_r[data_port_r]),
+      .job_pass_blanked (pass_blanked[data_port_r]),
       .job_tag          (job_tag),
       .job_retune       (job_retune),
       .job_words        (job_words),
@@ -324,7 +332,7 @@ module pa_seq
     if (!rst_n) begin
       pass_base_r <= '0;
     end else if (first_pass_tagged) begin
-      pass_base_r <= blanked_r[job_port];
+      pass_base_r <= blanked_r[data_port_r];
     end
   end
 
