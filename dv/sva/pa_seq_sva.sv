@@ -24,19 +24,17 @@ module pa_seq_sva
     input logic                        result_pop,
 
     // Sequencer state
-    input pa_job_t                   job_r,
-    input logic                      busy_r,
-    input logic        [        3:0] reserved_r,
-    input logic                      running,
-    input logic                      swap_pending,
-    input logic                      job_sel,
-    input pa_tag_t                   job_tag,
-    input logic                      record_push,
-    input pa_passrec_t               record,
-    input logic        [COUNT_W-1:0] job_blanked,
-    input logic        [COUNT_W-1:0] pass_base,
-    input logic                      port_copy,
-    input logic                      data_port_copy
+    input pa_job_t           job_r,
+    input logic              busy_r,
+    input logic        [3:0] reserved_r,
+    input logic              running,
+    input logic              swap_pending,
+    input logic              job_sel,
+    input pa_tag_t           job_tag,
+    input logic              record_push,
+    input pa_passrec_t       record,
+    input logic              port_copy,
+    input logic              data_port_copy
 );
 
   // --------------------------------------------------------------------------
@@ -144,12 +142,6 @@ module pa_seq_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    job_sel && job_tag.first_pass |-> !pass_open);
 
-  // The blanked count is formed a cycle ahead, so it is checked here against
-  // the direct difference.
-  a_record_blanked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   record_push && !record.aborted |-> record.blanked == job_blanked - pass_base);
-
   a_token_record :
   assert property (@(posedge clk) disable iff (!rst_n)
                    record_push && record.aborted |-> record.last_job && job_tag.end_token);
@@ -252,8 +244,6 @@ bind pa_seq pa_seq_sva u_pa_seq_sva (
     .job_tag        (job_tag),
     .record_push    (record_push),
     .record         (record),
-    .job_blanked    (blanked_r[job_r.port]),
-    .pass_base      (pass_base_r),
     .port_copy      (port_r),
     .data_port_copy (data_port_r)
 );

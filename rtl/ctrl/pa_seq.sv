@@ -28,15 +28,14 @@ module pa_seq
   // Selection capture
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0] sel;
-  logic [  INDEX_W-1:0] sel_index   [NUM_PORTS];
-  logic [  COUNT_W-1:0] sel_blanked [NUM_PORTS];
+  logic [  INDEX_W-1:0] sel_index  [NUM_PORTS];
+  logic [  COUNT_W-1:0] sel_blanked[NUM_PORTS];
   logic [NUM_PORTS-1:0] start_port;
-  logic [          1:0] guard_r     [NUM_PORTS];
+  logic [          1:0] guard_r    [NUM_PORTS];
   logic [NUM_PORTS-1:0] sel_r;
   logic [NUM_PORTS-1:0] stale_r;
-  logic [  INDEX_W-1:0] index_r     [NUM_PORTS];
-  logic [  COUNT_W-1:0] blanked_r   [NUM_PORTS];
-  logic [  COUNT_W-1:0] pass_blanked[NUM_PORTS];
+  logic [  INDEX_W-1:0] index_r    [NUM_PORTS];
+  logic [  COUNT_W-1:0] blanked_r  [NUM_PORTS];
 
   assign sel[0]         = sched0.sel;
   assign sel[1]         = sched1.sel;
@@ -287,7 +286,7 @@ module pa_seq
       .advance          (advance),
       .job_sel          (job_sel),
       .job_index        (index_r[data_port_r]),
-      .job_pass_blanked (pass_blanked[data_port_r]),
+      .job_blanked      (blanked_r[data_port_r]),
       .job_tag          (job_tag),
       .job_retune       (job_retune),
       .job_words        (job_words),
@@ -313,44 +312,6 @@ module pa_seq
       .last_job_now     (last_job_now),
       .last_job_next    (last_job_next)
   );
-
-  // --------------------------------------------------------------------------
-  // Blanked samples of the pass
-  // --------------------------------------------------------------------------
-  // A record counts the blanked samples from the pass's first selection to
-  // its last. The count is formed at every selection of a port, a cycle before
-  // the schedule may close the pass with it, so that no subtraction lies
-  // between the port choice and the record. A first selection in that cycle
-  // moves the base to the port's previous selection, so the count from there
-  // is kept beside it, in flops of its own.
-  logic [  COUNT_W-1:0] pass_base_r;
-  logic [  COUNT_W-1:0] since_base_r    [NUM_PORTS];
-  logic [  COUNT_W-1:0] since_previous_r[NUM_PORTS];
-  logic [NUM_PORTS-1:0] base_moved_r;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pass_base_r <= '0;
-    end else if (first_pass_tagged) begin
-      pass_base_r <= blanked_r[data_port_r];
-    end
-  end
-
-  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_pass_blanked
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        since_base_r[q]     <= '0;
-        since_previous_r[q] <= '0;
-        base_moved_r[q]     <= 1'b0;
-      end else if (sel[q]) begin
-        since_base_r[q]     <= sel_blanked[q] - pass_base_r;
-        since_previous_r[q] <= sel_blanked[q] - blanked_r[q];
-        base_moved_r[q]     <= first_pass_tagged;
-      end
-    end
-
-    assign pass_blanked[q] = base_moved_r[q] ? since_previous_r[q] : since_base_r[q];
-  end
 
   // --------------------------------------------------------------------------
   // Windows

@@ -36,7 +36,7 @@ module pa_seq_schedule
     // Selection of the running job's port, in the cycle after sel
     input  logic                      job_sel,
     input  logic        [INDEX_W-1:0] job_index,
-    input  logic        [COUNT_W-1:0] job_pass_blanked,
+    input  logic        [COUNT_W-1:0] job_blanked,
     output pa_tag_t                   job_tag,
     output logic                      job_retune,
     output pa_retune_t                job_words,
@@ -73,6 +73,7 @@ module pa_seq_schedule
   // Constants
   // --------------------------------------------------------------------------
   localparam logic [6:0] DISTANCE_MAX = 7'd64;
+  localparam int HALF_W = COUNT_W / 2;
 
   typedef enum logic [1:0] {
     RUN_IDLE,
@@ -97,6 +98,7 @@ module pa_seq_schedule
   logic       [           6:0] countdown_r;
   logic                        next_snapped_r;
   logic       [   INDEX_W-1:0] pass_index_r;
+  logic       [   COUNT_W-1:0] pass_blanked_r;
 
   // --------------------------------------------------------------------------
   // Prepared flags and sums, one cycle behind the state
@@ -156,6 +158,26 @@ module pa_seq_schedule
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Blanked count of a pass
+  // --------------------------------------------------------------------------
+  // The difference is built in 16-bit halves, as a sum with the inverted
+  // word and the high half for both carries, so that no carry chain between
+  // the port choice and the record is longer than 17 bits. Synthesis joins
+  // halves of a plain difference back into one chain.
+  function automatic logic [COUNT_W-1:0] split_difference(input logic [COUNT_W-1:0] a,
+                                                          input logic [COUNT_W-1:0] b);
+    logic [COUNT_W-1:0] inverted;
+    logic [   HALF_W:0] low;
+    logic [ HALF_W-1:0] high;
+    logic [ HALF_W-1:0] high_carried;
+    inverted = ~b;
+    low = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(inverted[HALF_W-1:0]) + (HALF_W + 1)'(1);
+    high = a[COUNT_W-1:HALF_W] + inverted[COUNT_W-1:HALF_W];
+    high_carried = a[COUNT_W-1:HALF_W] + inverted[COUNT_W-1:HALF_W] + HALF_W'(1);
+    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
+  endfunction
 
   // --------------------------------------------------------------------------
   // Selection processing
@@ -264,7 +286,7 @@ module pa_seq_schedule
       if (ends_interval_q && ends_pass_q) begin
         record_push    = 1'b1;
         record.start   = pass_index_r;
-        record.blanked = job_pass_blanked;
+        record.blanked = split_difference(job_blanked, pass_blanked_r);
         record.last_job = cur_last;
         if (cur_last) begin
           state_d = RUN_IDLE;
@@ -347,6 +369,7 @@ module pa_seq_schedule
       countdown_r     <= '0;
       next_snapped_r  <= 1'b0;
       pass_index_r    <= '0;
+      pass_blanked_r  <= '0;
     end else if (start) begin
       state_r         <= RUN_ACTIVE;
       first_job_r     <= 1'b1;
@@ -376,7 +399,8 @@ module pa_seq_schedule
       countdown_r     <= countdown_d;
       next_snapped_r  <= next_snapped_d;
       if (first_pass_tagged) begin
-        pass_index_r <= job_index;
+        pass_index_r   <= job_index;
+        pass_blanked_r <= job_blanked;
       end
     end
   end
