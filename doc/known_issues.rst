@@ -29,14 +29,21 @@ Item Subject                                    Status and reason
                                                 that latency. pa_top as a whole and the minimal build have
                                                 not been run, and a release still needs them.
 2    Setup timing at 409.2 MHz                  Met only by the synthesis estimate of the layout (``make
-                                                synth``: 15 ps of slack in the default build, 6 ps in the
-                                                minimal one, after area recovery, which spends spare time
-                                                on area). With ideal clocks and no buffering, the worst
-                                                path misses by 314 ps in the default build and 1,210 ps in
-                                                the minimal one, through the unbuffered fan-out of the
-                                                filter's fold register to the window slices. The estimate
-                                                assumes that the layout buffers it. Hold timing is not
-                                                analysed before layout.
+                                                synth``: 44 ps of slack in the default build, 12 ps in the
+                                                minimal one, after area recovery, which spends spare time on
+                                                area). With ideal clocks and no buffering, the default build
+                                                misses by 47 ps (0.15 ns in total) and the minimal one by
+                                                144 ps (0.64 ns in total). Every failing path lies in
+                                                pa_fft, from the reader's point position register to the
+                                                twiddle products, or in pa_frontend, from the input strobe
+                                                to the 48-bit input index and from the FIR output shift to
+                                                its rounding. The filter, the code unit and the sequencer
+                                                keep at least 158 ps. The estimate assumes that the layout
+                                                buffers these paths. Synthesized alone under the present
+                                                port budgets (the unit synthesis of ``make pnr``), pa_ctrl
+                                                keeps 22 ps by the estimate on the job start, which follows
+                                                the code unit's preload done into the queue's shift enables.
+                                                Hold timing is not analysed before layout.
 3    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no
