@@ -2,13 +2,6 @@
 # ============================================================================
 # draw_mutants.py : draw the one-line RTL faults of the mutant table
 # ============================================================================
-"""Draw RTL lines with shuf and write the mutant table.
-
-The first draw writes dv/mutants/mutants.tsv. The table is never rewritten:
-a later draw (--add-control, --add-datapath) appends rows with new ids, drawn
-from the candidate lines that the table does not hold yet.
-"""
-
 import argparse
 import re
 import subprocess
@@ -128,8 +121,7 @@ IDENTIFIER = re.compile(r"\b[A-Za-z_]\w*\b")
 
 
 def fail(message):
-    sys.stderr.write(f"draw_mutants: error: {message}\n")
-    sys.exit(1)
+    sys.exit(f"draw_mutants: error: {message}")
 
 
 def code_part(text):
@@ -137,20 +129,18 @@ def code_part(text):
 
 
 def balanced(text, start):
-    """Return the index just past the parenthesis that closes text[start]."""
     depth = 0
     for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index + 1
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0 and text[index] == ")":
+            return index + 1
     return -1
 
 
+# ---- Fault of a line ----
+# The first operator that applies, outside the head of a nonblocking
+# assignment and outside cast widths
 def mutate(code):
-    """Apply the first operator that fits; return (operator, new code)."""
     match = NONBLOCKING.match(code)
     head, body = (code[:match.end()], code[match.end():]) if match else ("", code)
     masked = [range(span.start(), span.end()) for span in CAST_WIDTH.finditer(body)]
@@ -164,8 +154,7 @@ def mutate(code):
             closing = balanced(body, opening)
             if closing < 0:
                 continue
-            condition = body[opening + 1:closing - 1]
-            new_body = body[:opening] + "(!(" + condition + "))" + body[closing:]
+            new_body = body[:opening] + "(!(" + body[opening + 1:closing - 1] + "))" + body[closing:]
         else:
             new_body = body[:found.start()] + replacement + body[found.end():]
         return name, head + new_body
@@ -177,44 +166,29 @@ def classify(path, code, by_folder=True):
         return "control"
     assigned = ASSIGNED.match(code)
     names = [assigned.group(1)] if assigned else IDENTIFIER.findall(code)
-    for name in names:
-        words = set(re.split(r"[_.]", name.lower()))
-        if words & CONTROL_WORDS:
-            return "control"
+    if any(set(re.split(r"[_.]", name.lower())) & CONTROL_WORDS for name in names):
+        return "control"
     return "datapath"
 
 
 def testbench_of(path):
-    for pattern, testbench in TESTBENCH_OF_FILE:
-        if re.search(pattern, path):
-            return testbench
-    return None
+    return next((testbench for pattern, testbench in TESTBENCH_OF_FILE if re.search(pattern, path)), None)
 
 
 def test_of(path, code, listed):
     testbench = testbench_of(path)
-    test = DEFAULT_TEST[testbench]
-    for pattern, directed in DIRECTED_TEST.get(testbench, []):
-        if re.search(pattern, code, re.IGNORECASE):
-            test = directed
-            break
+    test = next((directed for pattern, directed in DIRECTED_TEST.get(testbench, [])
+                 if re.search(pattern, code, re.IGNORECASE)), DEFAULT_TEST[testbench])
     if test not in listed:
         fail(f"test {test} for {path} is not listed in dv/unit/{testbench}/tests.mk")
     return test
 
 
-def listed_tests():
+# ---- Candidate lines ----
+def candidates():
     listed = set()
     for tests_mk in sorted((ROOT / "dv/unit").glob("*/tests.mk")):
-        for line in tests_mk.read_text().splitlines():
-            found = re.match(r"^\s*TESTS\s*\+=\s*(\S+)", line)
-            if found:
-                listed.add(found.group(1))
-    return listed
-
-
-def candidates(listed):
-    """Every mutable line of the units, in unit, file and line order."""
+        listed.update(re.findall(r"(?m)^[ \t]*TESTS[ \t]*\+=[ \t]*(\S+)", tests_mk.read_text()))
     lines = []
     for unit in UNITS:
         for source in sorted((ROOT / "rtl" / unit).glob("*.sv")):
@@ -224,163 +198,98 @@ def candidates(listed):
             reset_depth = 0
             for number, text in enumerate(source.read_text().splitlines(), start=1):
                 code = code_part(text)
-                stripped = text.strip()
                 in_reset = reset_depth > 0
-                if reset_depth:
-                    for block in BLOCK.findall(code):
-                        reset_depth += 1 if block == "begin" else -1
-                        if reset_depth == 0:
-                            break
+                for block in BLOCK.findall(code) if reset_depth else []:
+                    reset_depth += 1 if block == "begin" else -1
+                    if reset_depth == 0:
+                        break
                 if RESET_BRANCH.search(code):
                     reset_depth = 1
                 if not code.strip() or SKIPPED.search(code) or "\t" in text:
                     continue
                 operator, new_code = mutate(code)
-                if operator is None:
+                if operator is None or (in_reset and classify(path, code, by_folder=False) == "datapath"):
                     continue
-                if in_reset and classify(path, code, by_folder=False) == "datapath":
-                    continue
-                comment = text[len(code):] if len(text) > len(code) else ""
-                new_text = (new_code + comment).strip()
-                lines.append({
-                    "unit": unit,
-                    "file": path,
-                    "line": number,
-                    "class": classify(path, code),
-                    "old": stripped,
-                    "new": new_text,
-                    "test": test_of(path, code, listed),
-                })
+                lines.append({"unit": unit, "file": path, "line": number, "class": classify(path, code),
+                              "old": text.strip(), "new": (new_code + text[len(code):]).strip(),
+                              "test": test_of(path, code, listed)})
     return lines
 
 
-def apportion(counts, seats, order, minimum_of):
-    """Seats per unit: a floor of one (two for a unit with one class only),
-    then the rest by the highest-averages rule on the candidate counts."""
-    given = {}
-    for unit in order:
-        if counts.get(unit, 0):
-            given[unit] = min(counts[unit], minimum_of[unit])
-    left = seats - sum(given.values())
-    if left < 0:
+# ---- Seats per unit ----
+# A floor of one (two for a unit with one class only), then the rest by the
+# highest-averages rule on the candidate counts
+def apportion(counts, seats, minimum_of):
+    given = {unit: min(counts[unit], minimum_of[unit]) for unit in UNITS if counts.get(unit, 0)}
+    if seats < sum(given.values()):
         fail(f"{seats} seats cannot give every unit its minimum")
-    for _ in range(left):
-        best = None
-        for unit in order:
-            if unit not in given or given[unit] >= counts[unit]:
-                continue
-            average = counts[unit] / (given[unit] + 1)
-            if best is None or average > best[0]:
-                best = (average, unit)
-        if best is None:
+    for _ in range(seats - sum(given.values())):
+        open_units = [unit for unit in UNITS if unit in given and given[unit] < counts[unit]]
+        if not open_units:
             fail("too few candidate lines for the draw")
-        given[best[1]] += 1
+        best = max(open_units, key=lambda unit: (counts[unit] / (given[unit] + 1), -UNITS.index(unit)))
+        given[best] += 1
     return given
 
 
 def shuf(items, count, source):
-    """Draw count items with coreutils shuf and a fixed random source."""
     if count == 0:
         return []
-    result = subprocess.run(
-        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {source})"],
-        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    result = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source=<(yes {source})"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
     return result.stdout.split()
 
 
-def read_table(path):
-    rows = []
-    with path.open() as table:
-        header = table.readline().rstrip("\n").split("\t")
-        if header != COLUMNS:
-            fail(f"{path} does not start with the header {' '.join(COLUMNS)}")
-        for line in table:
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) != len(COLUMNS):
-                fail(f"{path}: malformed row: {line.strip()}")
-            rows.append(dict(zip(COLUMNS, fields)))
-    return rows
-
-
+# ---- Draw ----
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--control", type=int, default=15, help="control lines of the first draw")
-    parser.add_argument("--datapath", type=int, default=15, help="datapath lines of the first draw")
-    parser.add_argument("--add-control", type=int, default=0, help="control lines added to the table")
-    parser.add_argument("--add-datapath", type=int, default=0, help="datapath lines added to the table")
-    parser.add_argument("--unit", action="append", choices=UNITS,
-                        help="draw the added lines from this unit only (repeatable)")
-    parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--control", type=int, default=15)
+    parser.add_argument("--datapath", type=int, default=15)
+    parser.add_argument("--add-control", type=int, default=0)
+    parser.add_argument("--add-datapath", type=int, default=0)
     arguments = parser.parse_args()
 
-    listed = listed_tests()
-    pool = candidates(listed)
-    if arguments.list:
-        for row in pool:
-            print("\t".join(str(row[column]) for column in COLUMNS[1:]))
-        return
-
+    # The first draw writes the table, and a later draw only adds rows.
     table = ROOT / TABLE
-    adding = arguments.add_control or arguments.add_datapath
+    adding = bool(arguments.add_control or arguments.add_datapath)
+    if table.exists() != adding:
+        fail(f"{TABLE} exists and only --add-control or --add-datapath may add rows" if table.exists()
+             else f"{TABLE} does not exist, so the first draw comes first")
     existing = []
-    if table.exists():
-        if not adding:
-            fail(f"{TABLE} exists; a later draw only adds rows (--add-control, --add-datapath)")
-        existing = read_table(table)
-    elif adding:
-        fail(f"{TABLE} does not exist; make the first draw first")
+    if adding:
+        lines = table.read_text().splitlines()
+        if lines[0].split("\t") != COLUMNS:
+            fail(f"{TABLE} does not start with the header {' '.join(COLUMNS)}")
+        existing = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
 
-    # ---- Pool without the lines already drawn ----
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = [row for row in pool if (row["file"], row["line"]) not in taken]
-    if arguments.unit:
-        if not adding:
-            fail("--unit applies to a later draw only")
-        pool = [row for row in pool if row["unit"] in arguments.unit]
+    pool = [row for row in candidates() if (row["file"], row["line"]) not in taken]
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
-    source = "pasilla" if not existing else f"pasilla-{next_id}"
+    source = f"pasilla-{next_id}" if existing else "pasilla"
     wanted = {"control": arguments.add_control if adding else arguments.control,
               "datapath": arguments.add_datapath if adding else arguments.datapath}
 
-    # ---- Seats per unit and class ----
     counts = {kind: {} for kind in wanted}
     for row in pool:
         counts[row["class"]][row["unit"]] = counts[row["class"]].get(row["unit"], 0) + 1
-    minimum_of = {}
-    for unit in UNITS:
-        classes = [kind for kind in wanted if counts[kind].get(unit)]
-        minimum_of[unit] = 0 if adding else (1 if len(classes) > 1 else 2)
-    seats = {kind: apportion(counts[kind], wanted[kind], UNITS, minimum_of) if wanted[kind] else {}
-             for kind in wanted}
+    minimum_of = {unit: 0 if adding else (1 if all(counts[kind].get(unit) for kind in wanted) else 2)
+                  for unit in UNITS}
+    seats = {kind: apportion(counts[kind], wanted[kind], minimum_of) if wanted[kind] else {} for kind in wanted}
 
-    # ---- Draw ----
     drawn = []
     for unit in UNITS:
         for kind in ("control", "datapath"):
             rows = [row for row in pool if row["unit"] == unit and row["class"] == kind]
-            keys = [f"{row['file']}:{row['line']}" for row in rows]
-            chosen = set(shuf(keys, seats[kind].get(unit, 0), source))
-            drawn += [row for row, key in zip(rows, keys) if key in chosen]
+            chosen = set(shuf([f"{row['file']}:{row['line']}" for row in rows], seats[kind].get(unit, 0), source))
+            drawn += [row for row in rows if f"{row['file']}:{row['line']}" in chosen]
 
-    # ---- Table ----
-    new_rows = []
-    for offset, row in enumerate(drawn):
-        row = dict(row, id=f"M{next_id + offset:02d}")
-        new_rows.append(row)
-    table.parent.mkdir(parents=True, exist_ok=True)
     with table.open("a") as out:
         if not existing:
             out.write("\t".join(COLUMNS) + "\n")
-        for row in new_rows:
+        for offset, row in enumerate(drawn):
+            row["id"] = f"M{next_id + offset:02d}"
             out.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
-
-    summary = {}
-    for row in new_rows:
-        summary.setdefault(row["unit"], {"control": 0, "datapath": 0})[row["class"]] += 1
-    for unit in UNITS:
-        if unit in summary:
-            print(f"{unit:9s} control {summary[unit]['control']:2d}  datapath {summary[unit]['datapath']:2d}")
-    print(f"{len(new_rows)} rows added to {TABLE}")
+    print(f"{len(drawn)} rows added to {TABLE}")
 
 
 if __name__ == "__main__":
