@@ -259,7 +259,7 @@ equivalence: $(foreach unit,$(UNITS),$(UNIT_PNR_DIR)/$(unit)/equivalence/passed)
 
 # ---- Coverage, formal proofs and mutants ----
 # Each runs a script of the project, which must exist.
-export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST
+export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN
 
 coverage formal mutants:
 	@$(call require_files,scripts/$@.sh)
@@ -268,7 +268,7 @@ coverage formal mutants:
 # ---- Housekeeping ----
 # Programs that the CI targets need, for the CI set-up.
 print-tools:
-	@echo $(sort $(VERILATOR) verilator_coverage $(SLANG) $(SIM_TOOLS) $(ELAB_TOOLS) sby yosys eqy python3)
+	@echo $(sort $(VERILATOR) verilator_coverage lcov $(SLANG) $(SIM_TOOLS) $(ELAB_TOOLS) sby yosys eqy python3)
 
 # Each listed test, one a line, with the parameters its testbench takes.
 print-tests:

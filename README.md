@@ -106,7 +106,7 @@ make target that measured it, and the limits are the requirements'.
 | Standard-cell area, minimal build | 13,420 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
 | Setup slack at 409.2 MHz, slow corner, layout estimate of synthesis | +15 ps default, +6 ps minimal | 0 ps | `make synth` |
-| Line and branch coverage of the RTL | 100.0% lines, 99.7% branches, all 74 cover points hit | 90%, 90% | `make coverage` |
+| Line and branch coverage of the RTL, by lcov | 100.0% of 1,785 lines, 99.2% of 5,915 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | all routed, no DRC violation, each routed netlist equal to its RTL, setup met at both corners, hold missed in four units | no violation | `make pnr` |
