@@ -48,9 +48,7 @@ Item Subject                                    Status and reason
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no
                                                 proof of that has been run.
-4    Detection and implementation loss          Measured by ``make targets`` (40 trials, about 8 minutes on
-                                                8 cores), which continuous integration does not run.
-5    Satellite position of the peak checks      Most top-level tests check the top peak against a satellite
+4    Satellite position of the peak checks      Most top-level tests check the top peak against a satellite
                                                 position (section 1.3 of the test plan) that lies half a
                                                 hypothesis above the center of a band-limited peak, because
                                                 a replica sample stands for the code phases from its own

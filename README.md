@@ -75,15 +75,15 @@ register header is [sw/pa_regs.h](sw/pa_regs.h).
 The test command, which continuous integration runs, is
 
 ```
-make lint && make -j"$(nproc)" test && make elab formal coverage mutants
+make lint && make -j"$(nproc)" test && make -j"$(nproc)" targets && make elab formal coverage mutants
 ```
 
 It lints both builds with Verilator and slang, runs every unit and top-level
-test of `dv/tests.mk` and `dv/unit/*/tests.mk` with the simulator, checks the
-elaborated design for latches, loops and undriven or multiply driven nets,
-runs the proofs, measures line and branch coverage and runs the 30 mutants of
-`dv/mutants/mutants.tsv`. Further targets are `targets` (the detection and
-implementation-loss trials), `synth` and `pnr`. The design is past the size at
+test of `dv/tests.mk` and `dv/unit/*/tests.mk` with the simulator, runs the
+40 detection and implementation-loss trials, checks the elaborated design for
+latches, loops and undriven or multiply driven nets, runs the proofs, measures
+line and branch coverage and runs the 30 mutants of `dv/mutants/mutants.tsv`.
+Further targets are `synth` and `pnr`. The design is past the size at
 which the layout flow takes a whole block, so `make pnr` lays it out unit by
 unit (pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the
 flat-port wrappers in `syn/units/`, with the one config `syn/config.mk` and
