@@ -50,12 +50,12 @@ test list. A failing run adds no coverage.
 
 The lcov export merges Verilator's points by source line. Every line that
 carries a point is a line of the export, and it is hit when any of its points
-was hit in any instance of any run. A line that carries more than one point is
-also written as one branch for each of its points. lcov's branch figure
-therefore counts the ``if`` and ``else`` arms and the ``?:`` arms that share a
-line with another point, together with the few procedural blocks and case
-items that share their line. An arm that stands alone on its line, such as a
-case item or an ``else`` on a line of its own, counts as a line only.
+was hit in any instance of any run. A line that carries more than one point,
+with the points of each instance and testbench counted apart, is also written
+as one branch for each of them. lcov's branch figure therefore counts the
+``if`` and ``else`` arms and the ``?:`` arms that share a line, together with
+the procedural blocks and case items that share their line with another point
+or are measured in more than one instance.
 
 Continuous assignments have no point of their own apart from their ``?:``
 arms, so a file of wiring shows few lines or none. Code in a generate branch
@@ -132,5 +132,6 @@ measured in its unit testbench and in the top level, often in several
 instances. An arm that was reached in one instance but not in another
 therefore counts as a missed branch. The 50 missed branches lie in eight files,
 and ``pa_port_regs.sv`` (94.7 %) and ``pa_fft_bf.sv`` (90.6 %) have the
-lowest figures. ``lcov --list build/coverage/rtl.info`` gives the figures of
-each file.
+lowest figures. ``make coverage`` prints the figures of each file with
+``lcov --list``, and ``verilator_coverage --annotate`` on
+``build/coverage/merged.dat`` marks the missed points in the sources.
