@@ -23,14 +23,15 @@ module pa_fft_sdf
   localparam int C_W = T_W + 1;
 
   // Stream position at each stage input, from the latencies of the stages
-  // before it (butterfly DELAY + 1, twiddle 2)
+  // before it (butterfly DELAY + 1, twiddle 2). The twiddle takes the
+  // position of its next point, one less behind.
   localparam logic [BIN_W-1:0] B_OFFSET = 4'd9;
-  localparam logic [BIN_W-1:0] T_OFFSET = 4'd14;
+  localparam logic [BIN_W-1:0] T_OFFSET = 4'd13;
   localparam logic [BIN_W-1:0] D_OFFSET = 4'd3;
 
   logic                    second_b;
   logic                    rotate_b;
-  logic        [BIN_W-1:0] position_t;
+  logic        [BIN_W-1:0] next_position_t;
   logic                    second_d;
   logic                    rotate_d;
   logic signed [  A_W-1:0] a_re;
@@ -43,7 +44,7 @@ module pa_fft_sdf
   logic signed [  C_W-1:0] c_im;
 
   assign {rotate_b, second_b} = 2'((in_position - B_OFFSET) >> 2);
-  assign position_t           = in_position - T_OFFSET;
+  assign next_position_t      = in_position - T_OFFSET;
   assign {rotate_d, second_d} = 2'(in_position - D_OFFSET);
 
   // ---- Stage A, n1 ----
@@ -78,12 +79,12 @@ module pa_fft_sdf
   pa_fft_twiddle #(
       .IN_W(B_W)
   ) u_twiddle (
-      .clk   (clk),
-      .index (position_t),
-      .in_re (b_re),
-      .in_im (b_im),
-      .out_re(t_re),
-      .out_im(t_im)
+      .clk       (clk),
+      .next_index(next_position_t),
+      .in_re     (b_re),
+      .in_im     (b_im),
+      .out_re    (t_re),
+      .out_im    (t_im)
   );
 
   // ---- Stage C, n3a ----

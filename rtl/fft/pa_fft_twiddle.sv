@@ -9,7 +9,7 @@ module pa_fft_twiddle
     localparam int OUT_W = IN_W + 1
 ) (
     input  logic                    clk,
-    input  logic        [BIN_W-1:0] index,
+    input  logic        [BIN_W-1:0] next_index,
     input  logic signed [ IN_W-1:0] in_re,
     input  logic signed [ IN_W-1:0] in_im,
     output logic signed [OUT_W-1:0] out_re,
@@ -33,16 +33,18 @@ module pa_fft_twiddle
 
   // ---- Coefficients ----
   // The index is the position in the stream, 8 k1 + 4 k2 + n3, and selects
-  // W^(n3 (k1 + 2 k2)) as 4096 cos and 4096 sin.
-  always_comb begin
-    case (index)
-      4'd5, 4'd10:  {cosine, sine} = {14'sd2896, 14'sd2896};
-      4'd6:         {cosine, sine} = {14'sd0, 14'sd4096};
-      4'd7, 4'd14:  {cosine, sine} = {-14'sd2896, 14'sd2896};
-      4'd9:         {cosine, sine} = {14'sd3784, 14'sd1567};
-      4'd11, 4'd13: {cosine, sine} = {14'sd1567, 14'sd3784};
-      4'd15:        {cosine, sine} = {-14'sd3784, -14'sd1567};
-      default:      {cosine, sine} = {14'sd4096, 14'sd0};
+  // W^(n3 (k1 + 2 k2)) as 4096 cos and 4096 sin. The pair is looked up from
+  // the next point's index and registered, so that the multipliers start
+  // from flops and the position's fan-out stays off the products.
+  always_ff @(posedge clk) begin
+    case (next_index)
+      4'd5, 4'd10:  {cosine, sine} <= {14'sd2896, 14'sd2896};
+      4'd6:         {cosine, sine} <= {14'sd0, 14'sd4096};
+      4'd7, 4'd14:  {cosine, sine} <= {-14'sd2896, 14'sd2896};
+      4'd9:         {cosine, sine} <= {14'sd3784, 14'sd1567};
+      4'd11, 4'd13: {cosine, sine} <= {14'sd1567, 14'sd3784};
+      4'd15:        {cosine, sine} <= {-14'sd3784, -14'sd1567};
+      default:      {cosine, sine} <= {14'sd4096, 14'sd0};
     endcase
   end
 
