@@ -58,16 +58,21 @@ module pa_fir
   // --------------------------------------------------------------------------
   // Job settings
   // --------------------------------------------------------------------------
-  logic       bank;
-  logic [4:0] out_shift;
+  // The rounding offset of the output shift is decoded here, at the start,
+  // to keep the decode off the rounding adders.
+  logic                      bank;
+  logic        [        4:0] out_shift;
+  logic signed [ROUND_W-1:0] half;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank      <= 1'b0;
       out_shift <= '0;
+      half      <= '0;
     end else if (start) begin
       bank      <= start_bank;
       out_shift <= start_shift;
+      half      <= (start_shift == '0) ? ROUND_W'(0) : ROUND_W'(1) <<< (start_shift - 1'b1);
     end
   end
 
@@ -350,9 +355,6 @@ module pa_fir
   logic                      rounded_done;
   logic signed [ROUND_W-1:0] rounded_i;
   logic signed [ROUND_W-1:0] rounded_q;
-  logic signed [ROUND_W-1:0] half;
-
-  assign half = (out_shift == '0) ? ROUND_W'(0) : ROUND_W'(1) <<< (out_shift - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
