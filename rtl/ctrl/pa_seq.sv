@@ -34,8 +34,8 @@ module pa_seq
   logic [          1:0] guard_r    [NUM_PORTS];
   logic [NUM_PORTS-1:0] sel_r;
   logic [NUM_PORTS-1:0] stale_r;
-  logic [  INDEX_W-1:0] index_r    [NUM_PORTS];
-  logic [  COUNT_W-1:0] blanked_r  [NUM_PORTS];
+  logic [  INDEX_W-1:0] index_r;
+  logic [  COUNT_W-1:0] blanked_r;
 
   assign sel[0]         = sched0.sel;
   assign sel[1]         = sched1.sel;
@@ -47,11 +47,9 @@ module pa_seq
   for (genvar q = 0; q < NUM_PORTS; q++) begin : g_capture
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        guard_r[q]   <= '0;
-        sel_r[q]     <= 1'b0;
-        stale_r[q]   <= 1'b0;
-        index_r[q]   <= '0;
-        blanked_r[q] <= '0;
+        guard_r[q] <= '0;
+        sel_r[q]   <= 1'b0;
+        stale_r[q] <= 1'b0;
       end else begin
         if (start_port[q]) begin
           guard_r[q] <= START_GUARD;
@@ -60,10 +58,6 @@ module pa_seq
         end
         sel_r[q]   <= sel[q];
         stale_r[q] <= start_port[q] || (guard_r[q] != '0);
-        if (sel[q]) begin
-          index_r[q]   <= sel_index[q];
-          blanked_r[q] <= sel_blanked[q];
-        end
       end
     end
   end
@@ -263,6 +257,20 @@ module pa_seq
   assign job_port = port_r;
   assign job_sel  = running && sel_r[job_port] && !stale_r[job_port];
 
+  // The job port's index and count are chosen before their registers, so
+  // that the count difference of a record starts from flops. The choice
+  // follows the new port from the second cycle after a start, and the
+  // selections before the fifth are stale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      index_r   <= '0;
+      blanked_r <= '0;
+    end else if (sel[data_port_r]) begin
+      index_r   <= sel_index[data_port_r];
+      blanked_r <= sel_blanked[data_port_r];
+    end
+  end
+
   pa_seq_schedule u_schedule (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -285,8 +293,8 @@ module pa_seq
       .nxt_rate         (nxt_rate),
       .advance          (advance),
       .job_sel          (job_sel),
-      .job_index        (index_r[data_port_r]),
-      .job_blanked      (blanked_r[data_port_r]),
+      .job_index        (index_r),
+      .job_blanked      (blanked_r),
       .job_tag          (job_tag),
       .job_retune       (job_retune),
       .job_words        (job_words),

@@ -144,6 +144,7 @@ module pa_seq_preload
   load_kind_e kind_r;
   logic       began_r;
   logic       head_same_r;
+  logic       head_done_r;
   logic       head_go;
   pa_precfg_t job_cfg;
 
@@ -171,8 +172,10 @@ module pa_seq_preload
       kind_r          <= LOAD_NONE;
       began_r         <= 1'b0;
       head_same_r     <= 1'b0;
+      head_done_r     <= 1'b0;
     end else begin
       preload.request <= 1'b0;
+      head_done_r     <= preload.done;
 
       // A load that has not yet dropped done is not counted as complete
       if (!preload.request && !preload.done) begin
@@ -203,8 +206,11 @@ module pa_seq_preload
     end
   end
 
+  // The head job starts from a registered done, a cycle late, which keeps the
+  // code unit's done off the job queue's shift enables. The copy lags done's
+  // fall only in the cycle of a swap, which swap_pending still covers.
   assign head_ready   = (kind_r == LOAD_HEAD) && head_same_r && head_valid && head_match &&
-                        began_r && preload.done && !preload.request;
+                        began_r && head_done_r && !swap_pending && !preload.request;
   assign next_ready = (kind_r == LOAD_NEXT) && began_r && preload.done && !preload.request;
   assign target_ready = (kind_r == LOAD_TARGET) && began_r && preload.done && !preload.request;
 
