@@ -16,6 +16,7 @@ module pa_seq_sva
     input logic                        preload_request,
     input logic                        preload_done,
     input logic                        preload_swapped,
+    input logic                        window_match,
     input logic                        record_valid,
     input pa_passrec_t                 record_out,
     input logic                        job_end,
@@ -193,6 +194,10 @@ module pa_seq_sva
                    start_go |-> !busy_r && !running && preload_done &&
                    (reserved_r < 4'(RESULT_DEPTH)));
 
+  // The start takes the window compare from a register, a cycle late.
+  a_start_window :
+  assert property (@(posedge clk) disable iff (!rst_n) start_go |-> window_match);
+
   a_no_request_before_swap :
   assert property (@(posedge clk) disable iff (!rst_n) preload_request |-> !swap_pending);
 
@@ -229,6 +234,7 @@ bind pa_seq pa_seq_sva u_pa_seq_sva (
     .preload_request(preload.request),
     .preload_done   (preload.done),
     .preload_swapped(preload.swapped),
+    .window_match   (u_preload.head_match),
     .record_valid   (pass.record_valid),
     .record_out     (pass.record),
     .job_end        (pass.job_end),

@@ -206,11 +206,14 @@ module pa_seq_preload
     end
   end
 
-  // The head job starts from a registered done, a cycle late, which keeps the
-  // code unit's done off the job queue's shift enables. The copy lags done's
-  // fall only in the cycle of a swap, which swap_pending still covers.
-  assign head_ready   = (kind_r == LOAD_HEAD) && head_same_r && head_valid && head_match &&
-                        began_r && head_done_r && !swap_pending && !preload.request;
+  // The head job starts from registers alone, which keeps the code unit's
+  // done and the wide window compare off the job queue's shift enables. The
+  // copy of done lags its fall only in the cycle of a swap, which
+  // swap_pending covers. head_same_r lags the compare by a cycle, in which
+  // the head can have changed only by a start, after which the job runs, or
+  // by a flush, after which the register file withholds the head.
+  assign head_ready   = (kind_r == LOAD_HEAD) && head_same_r && head_valid && began_r &&
+                        head_done_r && !swap_pending && !preload.request;
   assign next_ready = (kind_r == LOAD_NEXT) && began_r && preload.done && !preload.request;
   assign target_ready = (kind_r == LOAD_TARGET) && began_r && preload.done && !preload.request;
 
