@@ -23,12 +23,18 @@ module pa_job_queue
     output logic    [    NUM_PORTS-1:0][NUM_BANKS-1:0] bank_named
 );
 
-  pa_job_t               entries_q[DEPTH];
+  pa_job_t               entries_q   [DEPTH];
   logic    [QUEUE_W-1:0] count_q;
+  logic    [QUEUE_W-1:0] kept_popped;
+  logic    [QUEUE_W-1:0] kept_held;
   logic    [  DEPTH-1:0] valid;
 
   // ---- Occupancy ----
-  assign count_kept = flush ? '0 : count_q - QUEUE_W'(pop);
+  // Every choice is made for both values of pop, which comes late from the
+  // start decision and only picks between them at the last mux.
+  assign kept_popped = flush ? '0 : count_q - 1'b1;
+  assign kept_held   = flush ? '0 : count_q;
+  assign count_kept  = pop ? kept_popped : kept_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -47,11 +53,21 @@ module pa_job_queue
   // ---- Entries ----
   // Job payload is not reset: an entry is read only while it is valid.
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    logic load_popped;
+    logic load_held;
+
+    assign load_popped = push && (kept_popped == QUEUE_W'(i));
+    assign load_held   = push && (kept_held == QUEUE_W'(i));
+
     always_ff @(posedge clk) begin
-      if (push && count_kept == QUEUE_W'(i)) begin
+      if (pop) begin
+        if (load_popped) begin
+          entries_q[i] <= push_job;
+        end else if (i < DEPTH - 1) begin
+          entries_q[i] <= entries_q[(i+1)%DEPTH];
+        end
+      end else if (load_held) begin
         entries_q[i] <= push_job;
-      end else if (pop && i < DEPTH - 1) begin
-        entries_q[i] <= entries_q[(i+1)%DEPTH];
       end
     end
   end
