@@ -28,21 +28,18 @@ Item Subject                                    Status and reason
                                                 of the neighbouring unit. The constraints need a model of
                                                 that latency. pa_top as a whole and the minimal build have
                                                 not been run, and a release still needs them.
-2    Setup timing at 409.2 MHz                  Met only by the synthesis estimate of the layout (``make
-                                                synth``: 44 ps of slack in the default build, 12 ps in the
-                                                minimal one, after area recovery, which spends spare time on
-                                                area). With ideal clocks and no buffering, the default build
-                                                misses by 47 ps (0.15 ns in total) and the minimal one by
-                                                144 ps (0.64 ns in total). Every failing path lies in
-                                                pa_fft, from the reader's point position register to the
-                                                twiddle products, or in pa_frontend, from the input strobe
-                                                to the 48-bit input index and from the FIR output shift to
-                                                its rounding. The filter, the code unit and the sequencer
-                                                keep at least 158 ps. The estimate assumes that the layout
-                                                buffers these paths. Synthesized alone under the present
-                                                port budgets (the unit synthesis of ``make pnr``), pa_ctrl
-                                                keeps 22 ps by the estimate on the job start, which follows
-                                                the code unit's preload done into the queue's shift enables.
+2    Setup timing at 409.2 MHz                  Met with ideal clocks in both builds (``make synth``), with
+                                                no failing endpoint. The worst slack is 129 ps in the
+                                                default build, in the FFT twiddle products, and 118 ps in
+                                                the minimal one, in the matched filter's clip flag. By the
+                                                synthesis estimate of the layout, the default build keeps
+                                                120 ps and the minimal one 279 ps. The least estimated
+                                                margin lies in the register file, on the path from the job
+                                                queue's occupancy through the refusal checks to pslverr,
+                                                whose output delay takes 30 % of the period. Synthesized
+                                                alone (the unit synthesis of ``make pnr``), pa_ctrl keeps
+                                                203 ps in the default build and 234 ps in the minimal one by
+                                                the estimate. The layout of item 1 predates these figures.
                                                 Hold timing is not analysed before layout.
 3    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
