@@ -29,18 +29,20 @@ Item Subject                                    Status and reason
                                                 that latency. pa_top as a whole and the minimal build have
                                                 not been run, and a release still needs them.
 2    Setup timing at 409.2 MHz                  Met with ideal clocks in both builds (``make synth``), with
-                                                no failing endpoint. The worst slack is 129 ps in the
-                                                default build, in the FFT twiddle products, and 118 ps in
-                                                the minimal one, in the matched filter's clip flag. By the
-                                                synthesis estimate of the layout, the default build keeps
-                                                120 ps and the minimal one 279 ps. The least estimated
-                                                margin lies in the register file, on the path from the job
-                                                queue's occupancy through the refusal checks to pslverr,
-                                                whose output delay takes 30 % of the period. Synthesized
-                                                alone (the unit synthesis of ``make pnr``), pa_ctrl keeps
-                                                203 ps in the default build and 234 ps in the minimal one by
-                                                the estimate. The layout of item 1 predates these figures.
-                                                Hold timing is not analysed before layout.
+                                                no failing endpoint. The worst slack is 174 ps in the
+                                                default build and 133 ps in the minimal one, both at the
+                                                matched filter's clip flag. By the synthesis estimate of the
+                                                layout, the default build keeps 39 ps and the minimal one
+                                                267 ps. The least estimated margin lies in the register
+                                                file, from its word register through the address decode and
+                                                the refusal checks to pslverr, whose output delay takes 30 %
+                                                of the period. That path changes by up to about 100 ps with
+                                                changes elsewhere in the design, through area recovery, and
+                                                it is below the 150 ps that the other paths keep.
+                                                Synthesized alone (the unit synthesis of ``make pnr``),
+                                                pa_ctrl keeps 203 ps in the default build and 234 ps in the
+                                                minimal one by the estimate. The layout of item 1 predates
+                                                these figures. Hold timing is not analysed before layout.
 3    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no

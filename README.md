@@ -105,7 +105,7 @@ make target that measured it, and the limits are the requirements'.
 | Standard-cell area, default build | 15,574 µm² | 30,000 µm² | `make synth` |
 | Standard-cell area, minimal build | 13,420 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
-| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +129 ps default, +118 ps minimal; estimate +120 ps default, +279 ps minimal | 0 ps | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +174 ps default, +133 ps minimal; estimate +39 ps default, +267 ps minimal | 0 ps | `make synth` |
 | Line and branch coverage of the RTL, by lcov | 100.0% of 1,785 lines, 99.2% of 5,915 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
