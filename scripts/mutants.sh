@@ -36,8 +36,9 @@ mutant() {
 
   if ! OLD=$old NEW=$new awk -v target="$line" 'NR == target {
          text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text); if (text != ENVIRON["OLD"]) exit 1
-         match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
-       { print }' "$file" > "$copy/$file"; then
+         match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; applied = 1 }
+       { print }
+       END { if (!applied) exit 1 }' "$file" > "$copy/$file"; then
     echo "$id line-gone $test"
     return
   fi
