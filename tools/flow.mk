@@ -67,7 +67,9 @@ reference_command = $(SYNTHESIS) ref --top $(1) \
 
 # ---- Place and route ----
 # $(call pnr_command,WORK_DIR,NETLIST,TOP)
-pnr_command = $(MAKE) -f $(FLOW_HOME)/Makefile \
+# The stock flow runs serially (-j1) whatever the outer make's job count,
+# because some of its steps write a second file that a later rule needs.
+pnr_command = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
               LAYOUT_TOP=$(3) \
               WORK_HOME=$(abspath $(1)) \
