@@ -207,55 +207,63 @@ gl: gl-reset gl-test
 # ---- Layout ----
 # The design is past the router's whole-block limit, so each unit is laid out
 # on its own, from a flat-port wrapper, with the design's one layout config
-# and constraints. UNITS and LAYOUT_BUILD pick the units and the build.
+# and constraints. The minimal build lays out again only the units that take
+# a build parameter, since the others are the same netlist in both builds.
+# UNITS and LAYOUT_BUILD pick the units and the builds.
 PNR_DIR      := $(BUILD_DIR)/pnr
 UNIT_LIST    := syn/units/pa_units.f
-UNITS        ?= pa_frontend pa_code pa_mf pa_fft pa_nc pa_peak pa_ctrl
-LAYOUT_BUILD ?= default
+LAYOUT_UNITS := pa_frontend pa_code pa_mf pa_fft pa_nc pa_peak pa_ctrl
+UNITS        ?= $(LAYOUT_UNITS)
+LAYOUT_BUILD ?= $(BUILDS)
 
 UNIT_PARAMETERS_pa_frontend := BLANKING_EN
 UNIT_PARAMETERS_pa_code     := BOC_DIRECT_EN
 UNIT_PARAMETERS_pa_ctrl     := $(BUILD_PARAMETERS)
 
-UNIT_SYNTH_DIR := $(SYNTH_DIR)/units/$(LAYOUT_BUILD)
-UNIT_PNR_DIR   := $(PNR_DIR)/$(LAYOUT_BUILD)
-
 unit_top        = $(1)_unit
-unit_parameters = $(filter $(addsuffix =%,$(UNIT_PARAMETERS_$(1))),$(PARAMETERS_$(LAYOUT_BUILD)))
+unit_parameters = $(filter $(addsuffix =%,$(UNIT_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
+build_units     = $(filter $(UNITS),$(if $(filter default,$(1)),$(LAYOUT_UNITS), \
+                    $(foreach unit,$(LAYOUT_UNITS),$(if $(UNIT_PARAMETERS_$(unit)),$(unit)))))
+layout_runs     = $(foreach build,$(LAYOUT_BUILD),$(addprefix $(build)/,$(call build_units,$(build))))
 
 # Each unit is synthesized, laid out, signed off and checked against its RTL.
+# $(call unit_rules,UNIT,BUILD)
 define unit_rules
-$(UNIT_SYNTH_DIR)/$(1)/area_split.rpt: FORCE
+$(SYNTH_DIR)/units/$(2)/$(1)/area_split.rpt: FORCE
 	@$$(call require_tools,$$(SYNTH_TOOLS))
 	@$$(call require_files,$$(RTL_LIST) $$(UNIT_LIST) $$(SDC_FILE) $$(CELL_LIBS_WC) $$(MACRO_LIBS))
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@$$(call synth_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1)),$$(@D)) 2>&1 | tee $$(@D)/synth.log
+	@$$(call synth_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1),$(2)),$$(@D)) 2>&1 | tee $$(@D)/synth.log
 	@$$(call require_files,$$@ $$(call synth_netlist,$$(@D),$(call unit_top,$(1))))
 
-$(UNIT_PNR_DIR)/$(1)/flow.done: $(UNIT_SYNTH_DIR)/$(1)/area_split.rpt
+$(PNR_DIR)/$(2)/$(1)/flow.done: $(SYNTH_DIR)/units/$(2)/$(1)/area_split.rpt
 	@$$(call require_tools,$$(PNR_TOOLS))
 	@$$(call require_files,$$(PNR_CONFIG) $$(SIGNOFF_SCRIPT))
-	@rm -rf $$(@D) && mkdir -p $$(@D)
-	$$(call pnr_command,$$(@D),$$(call synth_netlist,$(UNIT_SYNTH_DIR)/$(1),$(call unit_top,$(1))),$(call unit_top,$(1))) 2>&1 | tee $$(@D)/flow.log
+	@rm -rf $$(@D) && mkdir -p $$(@D) && date +%s > $$(@D)/start.txt
+	$$(call pnr_command,$$(@D),$$(call synth_netlist,$(SYNTH_DIR)/units/$(2)/$(1),$(call unit_top,$(1))),$(call unit_top,$(1))) 2>&1 | tee $$(@D)/flow.log
 	$$(call signoff_command,$$(@D),$(call unit_top,$(1))) 2>&1 | tee $$(@D)/signoff.log
+	@echo "layout time $$$$(( $$$$(date +%s) - $$$$(cat $$(@D)/start.txt) )) s" | tee -a $$(@D)/signoff.log
 	@touch $$@
 
-$(UNIT_PNR_DIR)/$(1)/equivalence/passed: FORCE
+$(PNR_DIR)/$(2)/$(1)/equivalence/passed: FORCE
 	@$$(call require_tools,$$(PNR_TOOLS))
-	@$$(call require_files,$$(call pnr_netlist,$(UNIT_PNR_DIR)/$(1),$(call unit_top,$(1))) $(UNIT_SYNTH_DIR)/$(1)/stages/mapped.v)
+	@$$(call require_files,$$(call pnr_netlist,$(PNR_DIR)/$(2)/$(1),$(call unit_top,$(1))) $(SYNTH_DIR)/units/$(2)/$(1)/stages/mapped.v)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	$$(call reference_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1)),$(UNIT_PNR_DIR)/$(1)/reference.v)
-	$$(call equivalence_command,$$(@D),$(UNIT_PNR_DIR)/$(1)/reference.v,$$(call pnr_netlist,$(UNIT_PNR_DIR)/$(1),$(call unit_top,$(1))),$(UNIT_SYNTH_DIR)/$(1)/stages,$(call unit_top,$(1)))
+	$$(call reference_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1),$(2)),$(PNR_DIR)/$(2)/$(1)/reference.v)
+	$$(call equivalence_command,$$(@D),$(PNR_DIR)/$(2)/$(1)/reference.v,$$(call pnr_netlist,$(PNR_DIR)/$(2)/$(1),$(call unit_top,$(1))),$(SYNTH_DIR)/units/$(2)/$(1)/stages,$(call unit_top,$(1)))
 	@touch $$@
 endef
 
-$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
+$(foreach build,$(BUILDS),$(foreach unit,$(LAYOUT_UNITS),$(eval $(call unit_rules,$(unit),$(build)))))
 
-pnr: $(foreach unit,$(UNITS),$(UNIT_PNR_DIR)/$(unit)/flow.done)
+pnr: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/flow.done)
 	$(MAKE) equivalence
+	@$(foreach run,$(layout_runs), \
+	  echo "pnr: $(run)"; \
+	  grep -E '^(WC|BC) |^(unrouted_nets|drc_violations|instances|layout time) ' $(PNR_DIR)/$(run)/signoff.log;)
 
 # ---- Equivalence of the routed netlists ----
-equivalence: $(foreach unit,$(UNITS),$(UNIT_PNR_DIR)/$(unit)/equivalence/passed)
+equivalence: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/equivalence/passed)
 
 # ---- Coverage, formal proofs and mutants ----
 # Each runs a script of the project, which must exist.
