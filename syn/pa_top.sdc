@@ -4,34 +4,147 @@
 
 # ---- Clock ----
 # Times are in ps, the unit of the ASAP7 cell libraries.
-set clock_period 2444.0
+set clock_period      2444.0
+set clock_uncertainty 50.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50.0 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
-# ---- Port delays ----
-# Inputs come from flops of the surrounding chip, or of the neighbouring units
-# when a unit is laid out alone, and outputs go to flops there, so each side
-# gets 30 % of the period at most and none at least. The same rules fit every
-# block whose clock and reset are named clk and rst_n.
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+# ---- Flops beyond the ports ----
+# The flops on the far side of every port hang on the same balanced clock
+# tree as the unit's own, so port delays count from the virtual clock
+# clk_ports, which carries the insertion delay of the unit's own tree. Its
+# latency is a source latency, because the flow propagates every clock once
+# the tree is built and then drops network latencies. Until then clk carries
+# the slow corner's figure as network latency.
+#
+# A latency in the SDC cannot differ by corner, and the tree is about twice
+# as slow at the slow corner. The virtual clock takes the fast corner's
+# figure, where hold binds, and every maximum port delay is moved by the
+# difference, so that setup is judged with the slow corner's figure, where
+# setup binds. At the other corner each check keeps at least the margin it
+# has where it binds, because every delay of the fast corner is the shorter.
+#
+# The following figures are the median insertion delays of the flops of each
+# unit's layout (fast and slow corner, ps). pa_top takes those of pa_mf, its
+# largest unit.
+set insertion_delays {
+  pa_frontend_unit { 75 145}
+  pa_code_unit     { 75 140}
+  pa_mf_unit       {135 255}
+  pa_fft_unit      {125 220}
+  pa_nc_unit       { 90 175}
+  pa_peak_unit     { 80 155}
+  pa_ctrl_unit     { 85 160}
+  pa_top           {135 255}
+}
 
-set input_max  [expr {0.30 * $clock_period}]
-set input_min  0.0
-set output_max [expr {0.30 * $clock_period}]
-set output_min 0.0
+# The name is an object in synthesis and a string in the router.
+set design [current_design]
+catch {set design [get_name $design]}
+set insertion_fast  [lindex [dict get $insertion_delays $design] 0]
+set insertion_slow  [lindex [dict get $insertion_delays $design] 1]
+set insertion_shift [expr {$insertion_slow - $insertion_fast}]
 
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_clock_latency $insertion_slow [get_clocks clk]
+
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
+set_clock_latency -source $insertion_fast [get_clocks clk_ports]
+
+# ---- Boundary budgets ----
+# Every unit port is one side of a boundary between two units, and both
+# sides take their delays from one allowance, the time from the driving
+# flop's clock pin to the port. The receiver's input delay is that allowance,
+# and the driver's output delay is the period less the uncertainty less the
+# allowance, so the two sides of a boundary add up to one period less the
+# uncertainty. The receiver also carries the uncertainty of the boundary's
+# hold check. Its minimum input delay is the fastest clock-to-output of a
+# flop at the fast corner, and the driver must only deliver that figure,
+# which makes its minimum output delay the uncertainty less that figure.
+set flop_output_min 25.0
+
+proc port_delays {inputs outputs input_max output_max input_min output_min} {
+  global insertion_shift
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock clk_ports -max [expr {$input_max + $insertion_shift}] $inputs
+    set_input_delay -clock clk_ports -min $input_min $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock clk_ports -max [expr {$output_max - $insertion_shift}] $outputs
+    set_output_delay -clock clk_ports -min $output_min $outputs
+  }
+}
+
+proc boundary {allowance patterns} {
+  global clock_period clock_uncertainty flop_output_min
+  port_delays \
+    [get_ports -quiet -filter "direction == input" $patterns] \
+    [get_ports -quiet -filter "direction == output" $patterns] \
+    $allowance [expr {$clock_period - $clock_uncertainty - $allowance}] \
+    $flop_output_min [expr {$clock_uncertainty - $flop_output_min}]
+}
+
+# Registered outputs need only the flop's clock-to-output and the wire to the
+# neighbour, so their receivers get the rest of the period.
+set registered 300.0
+
+# pa_ctrl to pa_frontend: tag, retune and start; fecfg
+boundary $registered {sched*_tag* sched*_retune* sched*_start* *_blank_cfg* *_taps* *_ntaps_m1*}
+
+# pa_frontend to pa_ctrl: selections and blanked count
+boundary $registered {sched*_sel* *_blank_count*}
+
+# pa_frontend to pa_mf: samples
+boundary $registered {samples*}
+
+# pa_ctrl to pa_code: code writes and preload request
+boundary $registered {writes_* codewr_* preload_request preload_cfg*}
+
+# pa_code to pa_ctrl: preload done; pa_code to pa_mf: window slice
+boundary $registered {preload_done preload_swapped window_slice*}
+
+# pa_ctrl to pa_mf: pass records; pa_mf to pa_ctrl: job end
+boundary $registered {pass_*}
+
+# pa_mf to pa_fft: dumps; pa_fft to pa_nc: spectrum; pa_nc to pa_peak: cells
+boundary $registered {dump_* spectrum_* cells_*}
+
+# pa_peak to pa_ctrl: written flags
+boundary $registered {results_written*}
+
+# pa_mf to pa_code: window read, fold, advance and swap. The fold and window
+# selection in pa_mf and the slice and generator logic in pa_code share the
+# period.
+boundary 1500.0 {window_read window_fold* window_advance window_swap}
+
+# pa_peak to pa_ctrl: result FIFO head and count. The head mux and the
+# pointer compare of the FIFO feed the register read mux of pa_ctrl.
+boundary 900.0 {results_head* results_count*}
+
+# pa_ctrl to pa_peak: pop. The pop decision in pa_ctrl reads the head valid
+# flag, so this allowance covers the head allowance, the decision and the
+# wire back to the FIFO read pointer.
+boundary 1300.0 {results_pop}
+
+# ---- Block ports ----
+# The ADC, APB and interrupt ports of pa_top, which pa_frontend and pa_ctrl
+# carry on their own wrappers, meet logic of the surrounding chip, which gets
+# 30 % of the period on each side. Its flops are assumed to have no hold
+# margin of their own.
+set block_ports {adc* psel penable pwrite paddr* pwdata* pstrb* pprot* apb_p* pready prdata* pslverr irq}
+
+port_delays \
+  [get_ports -quiet -filter "direction == input" $block_ports] \
+  [get_ports -quiet -filter "direction == output" $block_ports] \
+  [expr {0.30 * $clock_period}] [expr {0.30 * $clock_period}] \
+  $flop_output_min 0.0
 
 # ---- Reset ----
 # The synchronous reset fans out to every control register through a buffer
 # tree, so it arrives early from its synchronizer and leaves the tree most of
 # the period.
-set_input_delay  -clock clk -max [expr {0.10 * $clock_period}] [get_ports rst_n]
-set_input_delay  -clock clk -min 0.0                           [get_ports rst_n]
+port_delays [get_ports rst_n] {} [expr {0.10 * $clock_period}] 0.0 $flop_output_min 0.0
 
 # ---- Drive and load ----
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
