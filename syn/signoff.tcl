@@ -92,6 +92,14 @@ foreach corner {WC BC} {
 
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay
 
+# ---- Clock tree ----
+# The port budgets assume an insertion delay for the flops beyond the ports,
+# which the unit's own tree is compared with here.
+foreach corner {WC BC} {
+  puts "clock tree at $corner"
+  report_clock_latency -clock clk -corner $corner -digits 1
+}
+
 # ---- Summary ----
 puts [format "%-8s %-6s %10s" corner check slack_ps]
 foreach row $rows {
