@@ -107,7 +107,18 @@ foreach row $rows {
 }
 puts "unrouted_nets   $unrouted"
 puts "drc_violations  $drc_count"
-puts "instances       [llength [$block getInsts]]"
+
+# Fill, decap and tap cells carry no logic and are not counted as cells.
+set cells  0
+set macros 0
+foreach inst [$block getInsts] {
+  switch [[$inst getMaster] getType] {
+    CORE    { incr cells }
+    BLOCK   { incr macros }
+  }
+}
+puts "cells           $cells"
+puts "macros          $macros"
 
 if {[llength $failures] > 0} {
   puts stderr "signoff: failed, [join $failures {, }]"
