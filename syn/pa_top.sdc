@@ -104,6 +104,9 @@ boundary $registered {writes_* codewr_* preload_request preload_cfg*}
 # pa_code to pa_ctrl: preload done; pa_code to pa_mf: window slice
 boundary $registered {preload_done preload_swapped window_slice*}
 
+# pa_mf to pa_code: window read, fold select, advance and swap
+boundary $registered {window_read window_fold_select* window_advance window_swap}
+
 # pa_ctrl to pa_mf: pass records; pa_mf to pa_ctrl: job end
 boundary $registered {pass_*}
 
@@ -113,13 +116,9 @@ boundary $registered {dump_* spectrum_* cells_*}
 # pa_peak to pa_ctrl: written flags
 boundary $registered {results_written*}
 
-# pa_mf to pa_code: window read, fold, advance and swap. The fold and window
-# selection in pa_mf and the slice and generator logic in pa_code share the
-# period.
-boundary 1500.0 {window_read window_fold* window_advance window_swap}
-
 # pa_peak to pa_ctrl: result FIFO head and count. The head mux and the
-# pointer compare of the FIFO feed the register read mux of pa_ctrl.
+# pointer compare of the FIFO feed the register read mux, the interrupt and
+# the pop decision in pa_ctrl.
 boundary 900.0 {results_head* results_count*}
 
 # pa_ctrl to pa_peak: pop. The pop decision in pa_ctrl reads the head valid
