@@ -92,6 +92,17 @@ foreach corner {WC BC} {
 
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay
 
+# ---- Port paths ----
+# The worst paths from the inputs and to the outputs show how much of each
+# boundary budget the unit uses.
+foreach corner {WC BC} {
+  foreach {ends ports} [list from [all_inputs -no_clocks] to [all_outputs]] {
+    puts "port paths $ends ports at $corner"
+    report_checks -corner $corner -path_delay min_max -$ends $ports \
+      -group_path_count 12 -endpoint_path_count 1 -unique_paths_to_endpoint -format end -digits 1
+  }
+}
+
 # ---- Clock tree ----
 # The port budgets assume an insertion delay for the flops beyond the ports,
 # which the unit's own tree is compared with here.
