@@ -260,7 +260,7 @@ pnr: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/flow.done)
 	$(MAKE) equivalence
 	@$(foreach run,$(layout_runs), \
 	  echo "pnr: $(run)"; \
-	  grep -E '^(WC|BC) |^(unrouted_nets|drc_violations|cells|macros|layout time) ' $(PNR_DIR)/$(run)/signoff.log; \
+	  grep -E '^(WC|BC) |^(insertion_median|unrouted_nets|drc_violations|cells|macros|layout time) ' $(PNR_DIR)/$(run)/signoff.log; \
 	  grep -o 'Verdict: [A-Z]*' $(PNR_DIR)/$(run)/equivalence/eqcheck.log | tail -1;)
 
 # ---- Equivalence of the routed netlists ----

@@ -111,11 +111,25 @@ foreach corner {WC BC} {
   report_clock_latency -clock clk -corner $corner -digits 1
 }
 
+# The assumed figures are the median clock arrivals at the register clock
+# pins, the latest over the corners (slow) and the earliest (fast).
+set slow_arrivals {}
+set fast_arrivals {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend slow_arrivals [get_property $pin arrival_max_rise]
+  lappend fast_arrivals [get_property $pin arrival_min_rise]
+}
+set middle [expr {[llength $slow_arrivals] / 2}]
+set insertion_rows [list \
+  [format "insertion_median WC %6.1f" [lindex [lsort -real $slow_arrivals] $middle]] \
+  [format "insertion_median BC %6.1f" [lindex [lsort -real $fast_arrivals] $middle]]]
+
 # ---- Summary ----
 puts [format "%-8s %-6s %10s" corner check slack_ps]
 foreach row $rows {
   puts $row
 }
+puts [join $insertion_rows "\n"]
 puts "unrouted_nets   $unrouted"
 puts "drc_violations  $drc_count"
 
