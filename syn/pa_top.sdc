@@ -26,17 +26,17 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # has where it binds, because every delay of the fast corner is the shorter.
 #
 # The following figures are the median insertion delays of the flops of each
-# unit's layout (fast and slow corner, ps). pa_top takes those of pa_fft, the
+# unit's layouts, rounded to 5 ps (fast and slow corner, ps). pa_top takes those of pa_fft, the
 # unit with the deepest tree.
 set insertion_delays {
-  pa_frontend_unit { 70 130}
-  pa_code_unit     {100 205}
+  pa_frontend_unit { 65 130}
+  pa_code_unit     {105 205}
   pa_mf_unit       {130 245}
-  pa_fft_unit      {150 270}
-  pa_nc_unit       {115 210}
-  pa_peak_unit     { 80 165}
+  pa_fft_unit      {150 275}
+  pa_nc_unit       {110 205}
+  pa_peak_unit     { 80 155}
   pa_ctrl_unit     { 85 165}
-  pa_top           {150 270}
+  pa_top           {150 275}
 }
 
 # The name is an object in synthesis and a string in the router.
