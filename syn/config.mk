@@ -47,8 +47,8 @@ export PLACE_DENSITY     = 0.60
 # ---- Timing repair ----
 # Repair works on wires estimated from the global route, and the extracted
 # wires after detailed routing cost a few ps of hold at the fast corner, so
-# hold is repaired to a margin of 10 ps.
-export HOLD_SLACK_MARGIN = 10
+# hold is repaired to a margin of 15 ps.
+export HOLD_SLACK_MARGIN = 15
 
 # Hold repair after the clock tree may add buffers up to 60 % of the cells,
 # because the delay lines and the flop-to-flop paths at the ports need more

@@ -25,19 +25,24 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # setup binds. At the other corner each check keeps at least the margin it
 # has where it binds, because every delay of the fast corner is the shorter.
 #
-# The following figures are the median insertion delays of the flops of each
-# unit's layouts, rounded to 5 ps (fast and slow corner, ps). pa_top takes those of pa_fft, the
-# unit with the deepest tree.
+# The following figures are the insertion delays of the flops in the unit
+# layouts at the fast and slow corner (ps). The median of a unit moved from
+# one layout to the next by up to 20 ps either way of these figures at the
+# fast corner and 35 ps at the slow one, so the virtual clock takes each
+# figure as a range of 20 ps either way at the fast corner and 40 ps at the
+# slow one, with every check on the pessimistic side of the range. pa_top
+# takes the figures of pa_fft, the unit with the deepest tree.
 set insertion_delays {
-  pa_frontend_unit { 65 130}
-  pa_code_unit     {105 205}
-  pa_mf_unit       {130 245}
-  pa_fft_unit      {150 275}
+  pa_frontend_unit { 70 135}
+  pa_code_unit     { 95 180}
+  pa_mf_unit       {125 240}
+  pa_fft_unit      {140 255}
   pa_nc_unit       {110 205}
   pa_peak_unit     { 80 155}
   pa_ctrl_unit     { 85 165}
-  pa_top           {150 275}
+  pa_top           {140 255}
 }
+set insertion_spread 20.0
 
 # The name is an object in synthesis and a string in the router.
 set design [current_design]
@@ -50,7 +55,8 @@ set_clock_latency $insertion_slow [get_clocks clk]
 
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
-set_clock_latency -source $insertion_fast [get_clocks clk_ports]
+set_clock_latency -source -early [expr {$insertion_fast - $insertion_spread}] [get_clocks clk_ports]
+set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [get_clocks clk_ports]
 
 # ---- Boundary budgets ----
 # Every unit port is one side of a boundary between two units, and both
@@ -64,14 +70,16 @@ set_clock_latency -source $insertion_fast [get_clocks clk_ports]
 # which makes its minimum output delay the uncertainty less that figure.
 set flop_output_min 25.0
 
+# Setup launches inputs at the late latency and captures outputs at the early
+# one, and the maximum delays add the rest of the slow corner's range.
 proc port_delays {inputs outputs input_max output_max input_min output_min} {
-  global insertion_shift
+  global insertion_shift insertion_spread
   if {[llength $inputs] > 0} {
-    set_input_delay -clock clk_ports -max [expr {$input_max + $insertion_shift}] $inputs
+    set_input_delay -clock clk_ports -max [expr {$input_max + $insertion_shift + $insertion_spread}] $inputs
     set_input_delay -clock clk_ports -min $input_min $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock clk_ports -max [expr {$output_max - $insertion_shift}] $outputs
+    set_output_delay -clock clk_ports -max [expr {$output_max - $insertion_shift + $insertion_spread}] $outputs
     set_output_delay -clock clk_ports -min $output_min $outputs
   }
 }
