@@ -45,10 +45,11 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
 # ---- Timing repair ----
-# Repair works on wires estimated from the global route, and the extracted
-# wires after detailed routing cost a few ps of hold at the fast corner, so
-# hold is repaired to a margin of 15 ps.
-export HOLD_SLACK_MARGIN = 15
+# Repair works on wires and clock trees estimated before detailed routing,
+# and the extracted layout loses up to about 25 ps of hold at the fast
+# corner, most of it in the clock tree, so hold is repaired to a margin of
+# 25 ps.
+export HOLD_SLACK_MARGIN = 25
 
 # Hold repair after the clock tree may add buffers up to 60 % of the cells,
 # because the delay lines and the flop-to-flop paths at the ports need more
