@@ -46,10 +46,10 @@ export PLACE_DENSITY     = 0.60
 
 # ---- Timing repair ----
 # Repair works on wires and clock trees estimated before detailed routing,
-# and the extracted layout loses up to about 25 ps of hold at the fast
+# and the extracted layout loses up to about 30 ps of hold at the fast
 # corner, most of it in the clock tree, so hold is repaired to a margin of
-# 25 ps.
-export HOLD_SLACK_MARGIN = 25
+# 35 ps.
+export HOLD_SLACK_MARGIN = 35
 
 # Hold repair after the clock tree may add buffers up to 60 % of the cells,
 # because the delay lines and the flop-to-flop paths at the ports need more
