@@ -51,8 +51,8 @@ export PLACE_DENSITY     = 0.60
 # 35 ps.
 export HOLD_SLACK_MARGIN = 35
 
-# Hold repair after the clock tree may add buffers up to 60 % of the cells,
-# because the delay lines and the flop-to-flop paths at the ports need more
-# than the flow's 20 % (see repair_hold.tcl).
-export HOLD_BUFFER_PERCENT = 60
+# Hold repair after the clock tree may add as many buffers as there are
+# cells, because the delay lines of pa_fft and the flop-to-flop paths at the
+# ports need more than the flow's 20 % (see repair_hold.tcl).
+export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl
