@@ -65,9 +65,10 @@ set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [g
 # and the driver's output delay is the period less the uncertainty less the
 # allowance, so the two sides of a boundary add up to one period less the
 # uncertainty. The receiver also carries the uncertainty of the boundary's
-# hold check. Its minimum input delay is the fastest clock-to-output of a
-# flop at the fast corner, and the driver must only deliver that figure,
-# which makes its minimum output delay the uncertainty less that figure.
+# hold check. Its minimum input delay lies just below the clock-to-output
+# time of the library's flops at the fast corner, and the driver must only
+# deliver that figure, which makes its minimum output delay the uncertainty
+# less that figure.
 set flop_output_min 25.0
 
 # Setup launches inputs at the late latency and captures outputs at the early
