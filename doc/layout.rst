@@ -1,0 +1,225 @@
+=======================
+Pasilla-ACQ layout
+=======================
+
+1 Partition
+===========
+
+The default build of pa_top synthesizes to about 108,000 cells, past the
+40,000 cells up to which the layout flow takes a block whole, so the block is
+laid out unit by unit. Each unit has a flat-port wrapper in ``syn/units/``
+that connects its interfaces to ports and adds no logic. Every unit is
+synthesized, placed, routed and signed off with the one layout config
+``syn/config.mk`` and the one constraint file ``syn/pa_top.sdc``, and its
+routed netlist is proved equal to its RTL. ``make pnr`` runs all of it.
+
+The minimal build differs from the default build only in the units that take
+a build parameter. The other units are the same netlist in both builds, so the
+minimal build lays out only the units in the following table that take a
+parameter.
+
+===========  =========================================  ===================
+Unit         Build parameters                           Builds laid out
+===========  =========================================  ===================
+pa_frontend  BLANKING_EN                                default, minimal
+pa_code      BOC_DIRECT_EN                              default, minimal
+pa_mf        none                                       default
+pa_fft       none                                       default
+pa_nc        none                                       default
+pa_peak      none                                       default
+pa_ctrl      PORT1_EN, BOC_DIRECT_EN, BLANKING_EN       default, minimal
+===========  =========================================  ===================
+
+Note that pa_top instantiates pa_frontend once in the minimal build and ties
+the second sample port of pa_mf to zero, which the unit layouts of pa_mf do
+not see. ``UNITS`` and ``LAYOUT_BUILD`` select units and builds, for example
+``make pnr LAYOUT_BUILD=minimal UNITS=pa_code``.
+
+2 Clock and corners
+===================
+
+The clock ``clk`` has a period of 2,444 ps (409.2 MHz) and an uncertainty of
+50 ps, which applies to setup and to hold. Timing closes at the slow corner
+(WC, the SS Liberty views of the regular-Vt cells) and is also checked at the
+fast corner (BC, the FF views). After routing, ``syn/signoff.tcl`` times the
+layout again at both corners on the extracted parasitics and fails on negative
+setup or hold slack, on a signal net without wires or on a violation in the
+router's DRC report.
+
+3 Port timing
+=============
+
+3.1 Flops beyond the ports
+--------------------------
+
+Every port of a unit meets a flop of another unit, or of the surrounding chip,
+on the far side. In the assembled block all these flops hang on one balanced
+clock tree, so the flop beyond a port sees the same clock insertion delay as
+the unit's own flops. The port delays therefore count from the virtual clock
+``clk_ports``, whose source latency is the insertion delay of the unit's own
+tree. A latency in an SDC file cannot differ by corner, while the tree at the
+slow corner is about twice as slow as at the fast one. The virtual clock takes
+the fast corner's figure, where hold binds, and every maximum port delay is
+moved by the difference to the slow corner's figure, where setup binds.
+Before the clock tree is built, ``clk`` carries the slow corner's figure as
+network latency.
+
+The insertion delay of a unit changes from one layout to the next, because
+its placement does. The assumed figures are the middle of the medians seen in
+the unit layouts, and the virtual clock takes each as a range, 20 ps either
+way at the fast corner and 40 ps at the slow one. Every check takes the
+pessimistic end of the range: setup launches inputs at the late end and
+captures outputs at the early end, and hold the reverse.
+
+The following table gives the assumed figures of ``syn/pa_top.sdc`` and the
+median insertion delays of the registers in the current layouts, as the
+sign-off prints them (``make pnr``, lines ``insertion_median``).
+
+===========  ========  ========  ========  ========  ========  ========
+Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
+             BC (ps)   WC (ps)   BC (ps)   WC (ps)   BC (ps)   WC (ps)
+===========  ========  ========  ========  ========  ========  ========
+pa_frontend        70       135      65.8     129.8      67.9     135.2
+pa_code            95       180     111.7     214.4     100.7     202.2
+pa_mf             125       240     139.0     259.8
+pa_fft            140       255     142.7     264.1
+pa_nc             110       205      99.7     186.6
+pa_peak            80       155      81.9     162.6
+pa_ctrl            85       165      85.1     155.6      80.6     153.6
+===========  ========  ========  ========  ========  ========  ========
+
+3.2 Boundary budgets
+--------------------
+
+Each boundary between two units has one allowance, the time from the clock
+pin of the driving flop to the port. The receiving unit takes the allowance
+as its maximum input delay, and the driving unit takes the period less the
+uncertainty less the allowance as its maximum output delay. The driver's share
+and the receiver's share of a boundary therefore add up to exactly the
+period less the uncertainty (2,394 ps). A registered output needs only the
+flop's clock-to-output time and the wire to the neighbour, so its allowance is
+300 ps and the receiver keeps 2,094 ps for the logic before its first flop.
+
+For hold, the receiving unit carries the uncertainty of the boundary. Its
+minimum input delay is 25 ps, just below the clock-to-output time of the
+library's flops at the fast corner, and the driving unit must only deliver
+that time, so its minimum output delay is 25 ps (the uncertainty less
+25 ps). The ports of pa_top itself meet the surrounding chip, which gets 30 %
+of the period on each side, and whose flops are assumed to have no hold
+margin of their own.
+
+The budgets of ``syn/pa_top.sdc`` are given in the following table, with the
+patterns by which the constraint file names each group of ports. In every row
+the driver's and the receiver's shares add up to 2,394 ps. The maximum delays
+in the constraint file add the shift of section 3.1 to these shares.
+
+========================  ==============================================  ==========  ==========
+Boundary                  Port patterns                                   Driver      Receiver
+========================  ==============================================  ==========  ==========
+pa_ctrl to pa_frontend    ``sched*_tag*``, ``sched*_retune*``,            300 ps      2,094 ps
+                          ``sched*_start*``, ``*_blank_cfg*``,
+                          ``*_taps*``, ``*_ntaps_m1*``
+pa_frontend to pa_ctrl    ``sched*_sel*``, ``*_blank_count*``             300 ps      2,094 ps
+pa_frontend to pa_mf      ``samples*``                                    300 ps      2,094 ps
+pa_ctrl to pa_code        ``writes_*``, ``codewr_*``,                     300 ps      2,094 ps
+                          ``preload_request``, ``preload_cfg*``
+pa_code to pa_ctrl        ``preload_done``, ``preload_swapped``           300 ps      2,094 ps
+pa_code to pa_mf          ``window_slice*``                               300 ps      2,094 ps
+pa_mf to pa_code          ``window_read``, ``window_fold_select*``,       300 ps      2,094 ps
+                          ``window_advance``, ``window_swap``
+pa_ctrl to pa_mf, back    ``pass_*``                                      300 ps      2,094 ps
+pa_mf to pa_fft           ``dump_*``                                      300 ps      2,094 ps
+pa_fft to pa_nc           ``spectrum_*``                                  300 ps      2,094 ps
+pa_nc to pa_peak          ``cells_*``                                     300 ps      2,094 ps
+pa_peak to pa_ctrl        ``results_written*``                            300 ps      2,094 ps
+pa_peak to pa_ctrl        ``results_head*``, ``results_count*``           900 ps      1,494 ps
+pa_ctrl to pa_peak        ``results_pop``                                 1,300 ps    1,094 ps
+chip to pa_top            ADC and APB inputs (``adc*``, ``psel`` to       733 ps      1,661 ps
+                          ``pprot``, ``apb_p*``)
+pa_top to chip            APB outputs and ``irq``                         1,661 ps    733 ps
+chip to pa_top            ``rst_n``                                       244 ps      2,150 ps
+========================  ==============================================  ==========  ==========
+
+3.3 Paths with logic on both sides
+----------------------------------
+
+After the matched filter drives the window strobes and the fold select from
+flops, three cross-unit paths carry logic on both sides. They meet at the
+result FIFO of pa_peak and the register file of pa_ctrl, and their budgets are
+those of the table above.
+
+1. Head and count of the result FIFO (pa_peak to pa_ctrl). In pa_peak the head
+   is a mux of the eight FIFO entries and the valid flag a compare of two
+   pointers. In pa_ctrl they feed the register read mux, the result interrupt,
+   the job reservation of the sequencer and the pop decision.
+2. Pop (pa_ctrl to pa_peak). The pop decision in pa_ctrl combines the pop
+   command with the head valid flag, and in pa_peak the pop advances the read
+   pointer. The path from the FIFO pointers through both units and back is
+   one cycle long, so the pop allowance (1,300 ps) covers the head allowance
+   (900 ps) and the decision in pa_ctrl.
+3. Interrupt (pa_peak to pa_ctrl to the chip). The head valid flag reaches
+   ``irq`` through the interrupt enable, so the head allowance and the gates in
+   pa_ctrl must fit in the chip's output budget.
+
+The APB completer also answers ``pslverr`` from logic in the access phase, a
+path between two ports of pa_top that stays inside pa_ctrl.
+
+All three close with margin at the slow corner. The sign-off logs of ``make
+pnr`` (worst port paths) give the following slack. The head of the FIFO leaves
+pa_peak with 211 ps to spare within its 900 ps, and in pa_ctrl the worst path
+from an input, into the read data register, keeps 502 ps. The pop leaves
+pa_ctrl with 128 ps to spare, and the pop paths of pa_peak are not among its
+twelve worst input paths, which keep at least 380 ps. ``irq`` keeps 381 ps.
+
+4 Repair settings
+=================
+
+The stock flow runs with the settings of ``syn/config.mk``. Hold is repaired
+to a margin of 35 ps on estimated wires and clock trees, because the
+extracted layout after detailed routing loses up to about 30 ps of hold at
+the fast corner, most of it in the clock tree. The 50 ps hold
+uncertainty on the delay lines of pa_fft and on the flop-to-flop paths at the
+ports needs more hold buffers than the 20 % of the cells at which the flow's
+own repair stops, so ``syn/repair_hold.tcl`` repairs hold once more after
+the clock tree with a limit of 100 %, as many buffers as there are cells.
+
+5 Results
+=========
+
+The results below were measured by ``make pnr``, which prints them at its end
+from the sign-off log and the equivalence checker's log of each unit. Each
+slack is the worst over all paths at that corner. Cells are the standard
+cells without fill, decap and tap cells, and macros the memory macros. The
+layout time is the wall time of the flow and the sign-off of one unit, on
+three threads with two units running at once. The cells include the hold
+buffers, which are numerous because the 50 ps hold uncertainty applies to
+every flop-to-flop path.
+
+The following table gives the results of the default build.
+
+===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
+             WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
+===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+pa_frontend     24.3    213.7     66.5     30.2         0    0  proved        14,468       0    43 s
+pa_code         91.9    258.2     79.7     25.7         0    0  proved        17,541       4    43 s
+pa_mf           87.3    280.0     60.9     20.3         0    0  proved        50,900      45    68 s
+pa_fft          70.0    268.5     71.4     12.6         0    0  proved        31,242       4    56 s
+pa_nc           30.2    247.4     94.8     12.5         0    0  proved         8,076       4    38 s
+pa_peak         92.0    251.8     65.0     24.5         0    0  proved        26,429       0    42 s
+pa_ctrl         17.8    213.1    103.4     23.2         0    0  proved        32,104       0    56 s
+===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+
+The following table gives the results of the minimal build.
+
+===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
+             WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
+===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+pa_frontend     19.7    211.9     67.1     30.7         0    0  proved        13,574       0    45 s
+pa_code         73.7    251.9     87.8     27.9         0    0  proved        17,481       4    48 s
+pa_ctrl         23.6    186.0     80.9     28.3         0    0  proved        27,633       0    58 s
+===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+
+Every routed netlist is proved equal to the RTL of its wrapper, with the
+memory macros compared at their pins.
