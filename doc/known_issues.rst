@@ -15,19 +15,16 @@ Item Subject                                    Status and reason
 ==== ========================================== ============================================================
 1    Layout (``make pnr``)                      Run unit by unit, because the default build synthesizes to
                                                 about 108,000 cells, past the 40,000 cells at which the
-                                                flow must run at reduced size or unit by unit. All seven
-                                                units route with every net routed and no router DRC
-                                                violation, setup is met at both corners, and each routed
-                                                netlist is proved equal to its RTL. Hold is missed at the
-                                                fast corner in pa_peak (0.2 ps), pa_nc (3.1 ps) and pa_code
-                                                (3.3 ps), where repair stops at its buffer limit under the
-                                                50 ps clock uncertainty that the constraints also apply to
-                                                hold, and in pa_fft by 234 ps (slow corner) and 167 ps
-                                                (fast corner) on its 1,024 row inputs, whose minimum input
-                                                delay of zero at the ideal edge ignores the clock latency
-                                                of the neighbouring unit. The constraints need a model of
-                                                that latency. pa_top as a whole and the minimal build have
-                                                not been run, and a release still needs them.
+                                                flow must run at reduced size or unit by unit. Every unit
+                                                of both builds meets its own sign-off (``doc/layout.rst``).
+                                                pa_top has not been laid out as a whole, so the port
+                                                budgets are not checked on the assembled block, nor is
+                                                their assumption that the block's clock tree gives the
+                                                flops on both sides of a port the insertion delay of the
+                                                unit's own tree. The medians of the current layouts lie
+                                                within 17 ps (fast corner) and 35 ps (slow corner) of the
+                                                assumed figures, inside the range of 20 ps and 40 ps that
+                                                the constraints allow for (``make pnr``).
 2    Setup timing at 409.2 MHz                  Met with ideal clocks in both builds (``make synth``), with
                                                 no failing endpoint. The worst slack is 174 ps in the
                                                 default build and 133 ps in the minimal one, both at the

@@ -64,7 +64,7 @@ register header is [sw/pa_regs.h](sw/pa_regs.h).
 | rtl/ | RTL, one module per file, file list `rtl/pa_rtl.f`, simulation models of the macros in `rtl/macros/` |
 | dv/ | top-level testbench `dv/tb/`, unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point model `dv/model/`, mutant table `dv/mutants/` |
 | formal/ | proof harnesses of the coherent RAM guard and the queues |
-| doc/ | specification, design review, test plan, coverage, known issues |
+| doc/ | specification, design review, test plan, coverage, layout, known issues |
 | syn/ | constraints and layout settings |
 | sw/ | register header |
 | scripts/ | coverage, formal, mutant and target scripts |
@@ -88,7 +88,10 @@ which the layout flow takes a whole block, so `make pnr` lays it out unit by
 unit (pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the
 flat-port wrappers in `syn/units/`, with the one config `syn/config.mk` and
 the one constraint file `syn/pa_top.sdc`, then signs off each unit at the slow
-and fast corners and proves its routed netlist equal to its RTL. The tools that each step uses
+and fast corners and proves its routed netlist equal to its RTL. The minimal
+build lays out again pa_frontend, pa_code and pa_ctrl, the units that take a
+build parameter, and [doc/layout.rst](doc/layout.rst) gives the port budgets
+and the results of every unit. The tools that each step uses
 are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -109,11 +112,13 @@ make target that measured it, and the limits are the requirements'.
 | Line and branch coverage of the RTL, by lcov | 100.0% of 1,785 lines, 99.2% of 5,915 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
-| Layout of the seven units, default build | all routed, no DRC violation, each routed netlist equal to its RTL, setup met at both corners, hold missed in four units | no violation | `make pnr` |
+| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +17.8 ps (pa_ctrl, slow corner), worst hold slack +12.5 ps (pa_nc, fast corner) | no violation, no negative slack | `make pnr` |
+| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +19.7 ps (pa_frontend, slow corner), worst hold slack +27.9 ps (pa_code, fast corner) | no violation, no negative slack | `make pnr` |
 | Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl-test`, `make gl-reset` |
 
 The setup slack in the synthesis row is taken after area recovery, which
-spends spare time on area. The layout runs unit by unit (see below),
-and its hold misses are listed in the known issues.
+spends spare time on area. The layout runs unit by unit (see above), and
+[doc/layout.rst](doc/layout.rst) gives the slack of every unit at both
+corners.
 
 Open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
