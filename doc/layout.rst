@@ -82,7 +82,7 @@ Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
 pa_frontend        70       135      65.8     129.8      67.9     135.2
 pa_code            95       180     111.7     214.4     100.7     202.2
 pa_mf             125       240     139.0     259.8
-pa_fft            140       255     142.7     264.1
+pa_fft            140       255     125.1     225.0
 pa_nc             110       205      99.7     186.6
 pa_peak            80       155      81.9     162.6
 pa_ctrl            85       165      85.1     155.6      80.6     153.6
@@ -150,8 +150,8 @@ those of the table above.
 
 1. Head and count of the result FIFO (pa_peak to pa_ctrl). In pa_peak the head
    is a mux of the eight FIFO entries and the valid flag a compare of two
-   pointers. In pa_ctrl they feed the register read mux, the result interrupt,
-   the job reservation of the sequencer and the pop decision.
+   pointers. In pa_ctrl they feed the register read mux, the result interrupt
+   and the pop decision.
 2. Pop (pa_ctrl to pa_peak). The pop decision in pa_ctrl combines the pop
    command with the head valid flag, and in pa_peak the pop advances the read
    pointer. The path from the FIFO pointers through both units and back is
@@ -201,13 +201,13 @@ The following table gives the results of the default build.
 Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
              WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-pa_frontend     24.3    213.7     66.5     30.2         0    0  proved        14,468       0    43 s
-pa_code         91.9    258.2     79.7     25.7         0    0  proved        17,541       4    43 s
-pa_mf           87.3    280.0     60.9     20.3         0    0  proved        50,900      45    68 s
-pa_fft          70.0    268.5     71.4     12.6         0    0  proved        31,242       4    56 s
-pa_nc           30.2    247.4     94.8     12.5         0    0  proved         8,076       4    38 s
-pa_peak         92.0    251.8     65.0     24.5         0    0  proved        26,429       0    42 s
-pa_ctrl         17.8    213.1    103.4     23.2         0    0  proved        32,104       0    56 s
+pa_frontend     24.3    213.7     66.5     30.2         0    0  proved        14,468       0    45 s
+pa_code         91.9    258.2     79.7     25.7         0    0  proved        17,541       4    45 s
+pa_mf           87.3    280.0     60.9     20.3         0    0  proved        50,900      45    75 s
+pa_fft          56.5    272.0     85.3     11.5         0    0  proved        30,716       4    57 s
+pa_nc           30.2    247.4     94.8     12.5         0    0  proved         8,076       4    44 s
+pa_peak         92.0    251.8     65.0     24.5         0    0  proved        26,429       0    45 s
+pa_ctrl         17.8    213.1    103.4     23.2         0    0  proved        32,104       0    46 s
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
 
 The following table gives the results of the minimal build.
@@ -216,9 +216,9 @@ The following table gives the results of the minimal build.
 Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
              WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-pa_frontend     19.7    211.9     67.1     30.7         0    0  proved        13,574       0    45 s
-pa_code         73.7    251.9     87.8     27.9         0    0  proved        17,481       4    48 s
-pa_ctrl         23.6    186.0     80.9     28.3         0    0  proved        27,633       0    58 s
+pa_frontend     19.7    211.9     67.1     30.7         0    0  proved        13,574       0    36 s
+pa_code         73.7    251.9     87.8     27.9         0    0  proved        17,481       4    38 s
+pa_ctrl         23.6    186.0     80.9     28.3         0    0  proved        27,633       0    46 s
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
 
 Every routed netlist is proved equal to the RTL of its wrapper, with the
