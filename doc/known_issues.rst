@@ -14,7 +14,7 @@ listed in the following table.
 Item Subject                                    Status and reason
 ==== ========================================== ============================================================
 1    Layout (``make pnr``)                      Run unit by unit, because the default build synthesizes to
-                                                about 108,000 cells, past the 40,000 cells at which the
+                                                about 103,000 cells (``make synth``), past the 40,000 cells at which the
                                                 flow must run at reduced size or unit by unit. Every unit
                                                 of both builds meets its own sign-off (``doc/layout.rst``).
                                                 pa_top has not been laid out as a whole, so the port
@@ -25,26 +25,11 @@ Item Subject                                    Status and reason
                                                 within 17 ps (fast corner) and 35 ps (slow corner) of the
                                                 assumed figures, inside the range of 20 ps and 40 ps that
                                                 the constraints allow for (``make pnr``).
-2    Setup timing at 409.2 MHz                  Met with ideal clocks in both builds (``make synth``), with
-                                                no failing endpoint. The worst slack is 174 ps in the
-                                                default build and 133 ps in the minimal one, both at the
-                                                matched filter's clip flag. By the synthesis estimate of the
-                                                layout, the default build keeps 39 ps and the minimal one
-                                                267 ps. The least estimated margin lies in the register
-                                                file, from its word register through the address decode and
-                                                the refusal checks to pslverr, whose output delay takes 30 %
-                                                of the period. That path changes by up to about 100 ps with
-                                                changes elsewhere in the design, through area recovery, and
-                                                it is below the 150 ps that the other paths keep.
-                                                Synthesized alone (the unit synthesis of ``make pnr``),
-                                                pa_ctrl keeps 203 ps in the default build and 234 ps in the
-                                                minimal one by the estimate. The layout of item 1 predates
-                                                these figures. Hold timing is not analysed before layout.
-3    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
+2    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no
                                                 proof of that has been run.
-4    Satellite position of the peak checks      Most top-level tests check the top peak against a satellite
+3    Satellite position of the peak checks      Most top-level tests check the top peak against a satellite
                                                 position (section 1.3 of the test plan) that lies half a
                                                 hypothesis above the center of a band-limited peak, because
                                                 a replica sample stands for the code phases from its own
@@ -55,4 +40,12 @@ Item Subject                                    Status and reason
                                                 two (peak at 69, position 70.2 in all three runs).
                                                 tiered_e1 and boc_side_peaks check against the whole part
                                                 of the position.
+4    Job start checks                           The testbench checks the START of every pass against limits
+                                                of its own (section 1.3 of the test plan). After a job whose
+                                                report was popped unread (the pop sweeps of collisions) only
+                                                the earliest start of the next job is checked, because the
+                                                testbench cannot see that job's last selection. A later pass
+                                                that waits for its window alone, with an entry free, is
+                                                checked only for starting at an interval boundary, and no
+                                                test makes one.
 ==== ========================================== ============================================================

@@ -9,6 +9,9 @@ and BOC(1,1) signals with primary codes of up to 10,230 chips and secondary
 codes of up to 32 chips. The block is written in SystemVerilog for ASAP7 with
 one 409.2 MHz clock.
 
+This is release 1.0. The version field of the ID register reads 1.0 (major 1,
+minor 0), as section 4 of the specification gives.
+
 ```
  ADC port 0 --> pa_frontend --+
                               +--> pa_mf ----------> pa_fft -----------> pa_nc -----------> pa_peak --> result FIFO
@@ -83,7 +86,10 @@ test of `dv/tests.mk` and `dv/unit/*/tests.mk` with the simulator, runs the
 40 detection and implementation-loss trials, checks the elaborated design for
 latches, loops and undriven or multiply driven nets, runs the proofs, measures
 line and branch coverage and runs the 30 mutants of `dv/mutants/mutants.tsv`.
-Further targets are `synth` and `pnr`. The design is past the size at
+Further targets are `synth`, `gl` and `pnr`, which need the ASAP7 platform
+of the layout flow and run outside continuous integration. `make gl` runs the
+gate-level test and the start from unknown values on the synthesized netlist
+of each build, in about two minutes with synthesis. The design is past the size at
 which the layout flow takes a whole block, so `make pnr` lays it out unit by
 unit (pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the
 flat-port wrappers in `syn/units/`, with the one config `syn/config.mk` and
@@ -96,8 +102,8 @@ are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The results below were measured on the design as it stands. Each names the
-make target that measured it, and the limits are the requirements'.
+The results below were measured on release 1.0. Each names the make target
+that measured it, and the limits are the requirements'.
 
 | Item | Measured | Limit | Target |
 |---|---|---|---|
@@ -105,16 +111,16 @@ make target that measured it, and the limits are the requirements'.
 | Implementation loss, mean peak-to-mean ratio against the NumPy model | 0.11 dB (8.49 dB against 8.60 dB) | 1.5 dB | `make targets` |
 | Report latency after a pass's last selection, worst of all top-level tests | 16,545 cycles | 20,000 cycles | `make test` |
 | Samples lost or used twice | none, asserted in every test | none | `make test` |
-| Standard-cell area, default build | 15,574 µm² | 30,000 µm² | `make synth` |
-| Standard-cell area, minimal build | 13,420 µm² | reported only | `make synth` |
+| Standard-cell area, default build | 15,120 µm² | 30,000 µm² | `make synth` |
+| Standard-cell area, minimal build | 13,137 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
-| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +174 ps default, +133 ps minimal; estimate +39 ps default, +267 ps minimal | 0 ps | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +183 ps default, +158 ps minimal; estimate +273 ps default, +246 ps minimal | 0 ps | `make synth` |
 | Line and branch coverage of the RTL, by lcov | 100.0% of 1,785 lines, 99.2% of 5,915 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +17.8 ps (pa_ctrl, slow corner), worst hold slack +11.5 ps (pa_fft, fast corner) | no violation, no negative slack | `make pnr` |
 | Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +19.7 ps (pa_frontend, slow corner), worst hold slack +27.9 ps (pa_code, fast corner) | no violation, no negative slack | `make pnr` |
-| Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl-test`, `make gl-reset` |
+| Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
 The setup slack in the synthesis row is taken after area recovery, which
 spends spare time on area. The layout runs unit by unit (see above), and
