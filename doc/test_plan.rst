@@ -17,7 +17,8 @@ The parts of the testbench are given in the following table.
 ======================= ===================== ==================================================
 Part                    File                  Function
 ======================= ===================== ==================================================
-Top level               tb_top.sv             Clock, reset, ADC drivers, watchdog, test selection
+Top level               tb_top.sv             Design instance, cell monitor, probes, test selection
+Shared top parts        pa_tb_harness.svh     Clock, pins, ADC drivers, bus monitor, watchdog
 Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host drives
 APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
 Tests                   pa_tb_tests.svh       One task per test, with shared helpers
