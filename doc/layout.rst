@@ -5,7 +5,7 @@ Pasilla-ACQ layout
 1 Partition
 ===========
 
-The default build of pa_top synthesizes to about 108,000 cells, past the
+The default build of pa_top synthesizes to about 103,000 cells, past the
 40,000 cells up to which the layout flow takes a block whole, so the block is
 laid out unit by unit. Each unit has a flat-port wrapper in ``syn/units/``
 that connects its interfaces to ports and adds no logic. Every unit is
