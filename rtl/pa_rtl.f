@@ -21,6 +21,7 @@ rtl/frontend/pa_resampler.sv
 rtl/frontend/pa_wipeoff.sv
 rtl/frontend/pa_presum.sv
 rtl/frontend/pa_fir.sv
+rtl/frontend/pa_index_counter.sv
 rtl/frontend/pa_frontend.sv
 rtl/mf/pa_mf_fifo.sv
 rtl/mf/pa_mf_lane.sv

@@ -48,26 +48,15 @@ module pa_frontend
     in_q <= adc_q;
   end
 
-  // The index counts in two halves. Whether the low half is all ones is
-  // registered a strobe ahead, so no carry chain is longer than a half.
-  localparam int INDEX_LOW_W = INDEX_W / 2;
-
-  localparam logic [INDEX_LOW_W-1:0] INDEX_LOW_NEAR_FULL = INDEX_LOW_W'((1 << INDEX_LOW_W) - 2);
-
-  logic index_low_full;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_index       <= '0;
-      index_low_full <= 1'b0;
-    end else if (in_valid) begin
-      in_index[INDEX_LOW_W-1:0] <= in_index[INDEX_LOW_W-1:0] + 1'b1;
-      if (index_low_full) begin
-        in_index[INDEX_W-1:INDEX_LOW_W] <= in_index[INDEX_W-1:INDEX_LOW_W] + 1'b1;
-      end
-      index_low_full <= (in_index[INDEX_LOW_W-1:0] == INDEX_LOW_NEAR_FULL);
-    end
-  end
+  pa_index_counter #(
+      .WIDTH(INDEX_W),
+      .LOW_W(INDEX_W / 2)
+  ) u_index_counter (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(in_valid),
+      .count (in_index)
+  );
 
   // --------------------------------------------------------------------------
   // Job start

@@ -9,6 +9,8 @@ rtl/frontend/pa_resampler.sv
 rtl/frontend/pa_wipeoff.sv
 rtl/frontend/pa_presum.sv
 rtl/frontend/pa_fir.sv
+rtl/frontend/pa_index_counter.sv
 rtl/frontend/pa_frontend.sv
 dv/sva/pa_frontend_sva.sv
+dv/sva/pa_index_counter_sva.sv
 dv/unit/frontend/tb_frontend.sv
