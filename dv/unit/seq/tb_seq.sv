@@ -69,6 +69,7 @@ module tb_seq;
   string                test_name;
   bit                   test_basic;
   bit                   test_stress;
+  bit                   test_abort_build;
   int                   errors;
   longint               cycle;
   longint               last_progress;
@@ -97,6 +98,8 @@ module tb_seq;
   int                   waits_seen;
   int                   waits_full;
   int                   aborts_waiting;
+  int                   aborts_building;
+  longint               last_swap_cycle;
   int                   tokens_first;
   int                   target_requests;
   int                   abort_odds;
@@ -118,6 +121,8 @@ module tb_seq;
   int                   load_min;
   int                   load_max;
   int                   requests_seen;
+  bit                   head_before_valid;
+  pa_job_t              head_before;
 
   // Filter model
   filter_event_t        filter_events      [$];
@@ -646,6 +651,7 @@ module tb_seq;
       model_aborted     = 1'b1;
       model_abort_cycle = cycle;
       aborts_waiting += (model_state == JOB_BETWEEN) ? 1 : 0;
+      aborts_building += (cycle - last_swap_cycle >= 3 && cycle - last_swap_cycle <= 11) ? 1 : 0;
       aborts_accepted++;
     end
     if (jobs.start) begin
@@ -665,6 +671,12 @@ module tb_seq;
       if (swap_waiting) begin
         fail("window request before the filter swapped in the previous one");
       end
+      // After an accepted abort only the queue head may be loaded. The
+      // request was made a cycle ago, from the head driven then.
+      if (model_running && model_aborted && cycle > model_abort_cycle &&
+          (!head_before_valid || preload.cfg != expected_window(head_before, 0, 0))) begin
+        fail($sformatf("window request %s after the abort", window_text(preload.cfg)));
+      end
       load_cfg   = preload.cfg;
       load_valid = 1'b1;
       load_done  = 1'b0;
@@ -675,6 +687,8 @@ module tb_seq;
         load_done = 1'b1;
       end
     end
+    head_before_valid = jobs.head_valid;
+    head_before       = jobs.head;
     preload.swapped <= 1'b0;
     pass.job_end    <= 1'b0;
 
@@ -701,6 +715,16 @@ module tb_seq;
         load_valid   = 1'b0;
         swap_waiting = 1'b0;
         preload.swapped <= 1'b1;
+        last_swap_cycle = cycle;
+
+        // The swap of a pass that is not the last lets the sequencer build
+        // the next pass's secondary index over the following ten cycles. An
+        // abort aimed there meets the build.
+        if (test_abort_build && model_running && !model_aborted &&
+            event_entry.pass == model_pass && model_pass < model_np - 1 &&
+            $urandom_range(1, 0) == 0) begin
+          abort_at = cycle + rand_range(3, 10);
+        end
       end
       if (event_entry.finishes_job) begin
         job_end_cycle = cycle + 16;
@@ -825,7 +849,8 @@ module tb_seq;
     end
     test_basic  = (test_name == "basic");
     test_stress = (test_name == "stress");
-    if (!test_basic && !test_stress && test_name != "random") begin
+    test_abort_build = (test_name == "abort_build");
+    if (!test_basic && !test_stress && !test_abort_build && test_name != "random") begin
       $fatal(1, "unknown test %s", test_name);
     end
 
@@ -841,6 +866,10 @@ module tb_seq;
     last_sel_cycle    = -1;
     waits_full        = 0;
     aborts_waiting    = 0;
+    aborts_building   = 0;
+    last_swap_cycle   = -100;
+    head_before_valid = 1'b0;
+    head_before       = '0;
     tokens_first      = 0;
     target_requests   = 0;
     host_stalled      = 1'b0;
@@ -889,6 +918,12 @@ module tb_seq;
       abort_odds = 0;
       flush_odds = 0;
       job_count  = 24;
+    end else if (test_abort_build) begin
+      load_min   = 20;
+      load_max   = 2500;
+      abort_odds = 0;
+      flush_odds = 0;
+      job_count  = 16;
     end else begin
       load_min   = 20;
       load_max   = 2500;
@@ -949,6 +984,11 @@ module tb_seq;
              jobs_flushed, cycle);
     $display("tb_seq %s: %0d aborts, %0d of them waiting, %0d end tokens first", test_name,
              aborts_accepted, aborts_waiting, tokens_first);
+    $display("tb_seq %s: %0d aborts 3 to 11 cycles after a window swap", test_name,
+             aborts_building);
+    if (test_abort_build && aborts_building == 0) begin
+      fail("no abort reached the cycles after a window swap");
+    end
     $display("tb_seq %s: %0d waiting selections, %0d of them with no free entry", test_name,
              waits_seen, waits_full);
     $display("tb_seq %s: %0d window requests, %0d of them for waiting passes", test_name,

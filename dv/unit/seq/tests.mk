@@ -13,3 +13,5 @@ TESTS += seq:random:3:default
 TESTS += seq:stress:1:default
 TESTS += seq:stress:2:default
 TESTS += seq:stress:3:default
+TESTS += seq:abort_build:1:default
+TESTS += seq:abort_build:2:default
