@@ -571,13 +571,15 @@ module tb_seq;
   end
 
   task automatic step();
-    pa_tag_t    tag        [2];
-    logic       retune     [2];
-    logic       tag_valid  [2];
-    pa_retune_t words      [2];
+    pa_tag_t    tag         [2];
+    logic       retune      [2];
+    logic       tag_valid   [2];
+    pa_retune_t words       [2];
     selection_t selection;
     longint     next_cycle;
     bit         pop_now;
+    bit         head_window;
+    bit         aim_abort;
 
     cycle++;
     next_cycle   = cycle + 1;
@@ -673,8 +675,8 @@ module tb_seq;
       end
       // After an accepted abort only the queue head may be loaded. The
       // request was made a cycle ago, from the head driven then.
-      if (model_running && model_aborted && cycle > model_abort_cycle &&
-          (!head_before_valid || preload.cfg != expected_window(head_before, 0, 0))) begin
+      head_window = head_before_valid && (preload.cfg == expected_window(head_before, 0, 0));
+      if (model_running && model_aborted && cycle > model_abort_cycle && !head_window) begin
         fail($sformatf("window request %s after the abort", window_text(preload.cfg)));
       end
       load_cfg   = preload.cfg;
@@ -720,9 +722,12 @@ module tb_seq;
         // The swap of a pass that is not the last lets the sequencer build
         // the next pass's secondary index over the following ten cycles. An
         // abort aimed there meets the build.
+        aim_abort = 1'b0;
+        if (test_abort_build) begin
+          aim_abort = ($urandom_range(1, 0) == 0);
+        end
         if (test_abort_build && model_running && !model_aborted &&
-            event_entry.pass == model_pass && model_pass < model_np - 1 &&
-            $urandom_range(1, 0) == 0) begin
+            event_entry.pass == model_pass && model_pass < model_np - 1 && aim_abort) begin
           abort_at = cycle + rand_range(3, 10);
         end
       end
@@ -847,7 +852,7 @@ module tb_seq;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
     end
-    test_basic  = (test_name == "basic");
+    test_basic = (test_name == "basic");
     test_stress = (test_name == "stress");
     test_abort_build = (test_name == "abort_build");
     if (!test_basic && !test_stress && !test_abort_build && test_name != "random") begin
