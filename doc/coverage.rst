@@ -108,7 +108,43 @@ instances gives one point for each instance, and these are counted as one
 cover point, hit when any instance hit it. Every cover point must be hit at
 least once.
 
-4 Results
+4 Proofs
+========
+
+Logic that no simulation reaches in a practical time is covered by a proof.
+``make formal`` runs every SymbiYosys proof of ``formal/`` in prove mode, so a
+proof that passes holds at any depth, and the target fails on any result other
+than PASS, a time-out or an undecided induction included. Every proved property
+is also written as concurrent SVA in a bound checker, so that each simulation
+checks it as well.
+
+The proofs are given in the following table.
+
+========================= ===================== ===============================================
+Proof                     Module                Property
+========================= ===================== ===============================================
+``pa_fft_reader_guard``   pa_fft_reader         Coherent RAM guard and read order
+``pa_fft_reader_order``   pa_fft_reader         Descriptor FIFO order
+``pa_index_counter``      pa_index_counter      Count equal to a plain counter of the full width
+``pa_job_queue``          pa_job_queue          Job order and occupancy
+``pa_mf_fifo_depth3``     pa_mf_fifo            Sample order at a depth of three
+``pa_mf_fifo_depth4``     pa_mf_fifo            Sample order at the filter's depth of four
+``pa_result_fifo``        pa_result_fifo        Job order and no loss of reports
+========================= ===================== ===============================================
+
+The input index of the front end (``pa_index_counter`` in ``pa_frontend``)
+counts in two halves of 24 bits, with a registered flag that carries into the
+upper half at the strobe after the low half fills. The upper half first steps
+after 2^24 strobes, about 84 million cycles, which no test reaches. The proof
+runs the counter at the front end's widths beside a plain 48-bit counter, with
+free strobes and resets, and shows by induction that the two counts are always
+equal. The induction also holds the flag equal to the low half being all ones.
+The checker ``pa_index_counter_sva`` asserts both properties in every
+simulation, and the unit testbench ``index_counter`` runs narrow counters
+through their carries, so the line of the upper step is also hit in the
+coverage data.
+
+5 Results
 =========
 
 The figures below were measured by ``make coverage`` on the full test list:

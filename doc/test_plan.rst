@@ -376,6 +376,33 @@ short_job gl-test      one pass of K = 2 at P = 8 on a random 3,600-chip code at
                        one bin, JOB_DONE and irq, STATUS idle after the job
 ========= ============ ========================================================== ======= ======= =======
 
+4.2 Unit tests of rare events
+-----------------------------
+
+Two events of the design are too rare or too long for the top-level tests, and
+unit testbenches reach them instead. Each unit testbench takes its expected
+values from its own model, and ``make test`` runs them with the rest of the
+test list. They are given in the following table.
+
+======================== ========================= ============================================================
+Event                    Test                      Stimulus and checks
+======================== ========================= ============================================================
+Abort during the build   ``seq:abort_build``       16 random jobs. At the window swap of a pass that is not the
+of a secondary index                               last, half the jobs get an abort 3 to 10 cycles later, while
+                                                   the sequencer reduces the secondary index of the next pass's
+                                                   window. The end token and the aborted record are checked as
+                                                   in the other seq tests. After an accepted abort, every window
+                                                   request must be the queue head's first window, and at least
+                                                   one abort must land 3 to 11 cycles after a swap.
+Carry into the upper     ``index_counter:random``  Counters of 12 bits (6 low) and 9 bits (4 low) with strobes
+half of the input index                            from every cycle to one in eight and random resets, compared
+                                                   with a plain counter in every cycle, and both must wrap.
+======================== ========================= ============================================================
+
+The 48-bit index of the front end first carries into its upper half after
+2^24 strobes, which no simulation reaches. Its equality with a plain counter
+is proved at the full width (``doc/coverage.rst``, section 4).
+
 5 Readings of the specification
 ===============================
 

@@ -66,7 +66,7 @@ register header is [sw/pa_regs.h](sw/pa_regs.h).
 |---|---|
 | rtl/ | RTL, one module per file, file list `rtl/pa_rtl.f`, simulation models of the macros in `rtl/macros/` |
 | dv/ | top-level testbench `dv/tb/`, unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point model `dv/model/`, mutant table `dv/mutants/` |
-| formal/ | proof harnesses of the coherent RAM guard and the queues |
+| formal/ | proof harnesses of the coherent RAM guard, the queues and the input index counter |
 | doc/ | specification, design review, test plan, coverage, layout, known issues |
 | syn/ | constraints and layout settings |
 | sw/ | register header |
@@ -116,7 +116,7 @@ that measured it, and the limits are the requirements'.
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
 | Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +183 ps default, +158 ps minimal; estimate +273 ps default, +246 ps minimal | 0 ps | `make synth` |
 | Line and branch coverage of the RTL, by lcov | 100.0% of 1,785 lines, 99.2% of 5,915 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
-| Proofs of the coherent RAM guard, queues and FIFOs | 6 of 6 proved, unbounded | all | `make formal` |
+| Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +17.8 ps (pa_ctrl, slow corner), worst hold slack +11.5 ps (pa_fft, fast corner) | no violation, no negative slack | `make pnr` |
 | Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +19.7 ps (pa_frontend, slow corner), worst hold slack +27.9 ps (pa_code, fast corner) | no violation, no negative slack | `make pnr` |
