@@ -148,16 +148,16 @@ coverage data.
 =========
 
 The figures below were measured by ``make coverage`` on the full test list:
-the 42 runs of the unit testbenches (code, ctrl_regs, fft, frontend, mf, peak
-and seq) and the 78 top-level runs of 26 tests in both builds. All 120 runs
-passed. The totals reported by lcov, after the exclusions of section 2, are
-given in the following table.
+the 47 runs of the unit testbenches (code, ctrl_regs, fft, frontend,
+index_counter, mf, peak and seq) and the 84 top-level runs of 28 tests in both
+builds. All 131 runs passed. The totals reported by lcov, after the exclusions
+of section 2, are given in the following table.
 
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
-Lines                    1,785 / 1,785     100.0 %    90 %
-Branches                 5,865 / 5,915     99.2 %     90 %
+Lines                    1,889 / 1,889     100.0 %    90 %
+Branches                 6,130 / 6,188     99.1 %     90 %
 Cover points             74 / 74           all hit    all hit
 ======================== ================= ========== ==========
 
@@ -166,8 +166,12 @@ the test plan. The branch total is large beside the line total because the
 export gives a branch for every instance of a point, and the same module is
 measured in its unit testbench and in the top level, often in several
 instances. An arm that was reached in one instance but not in another
-therefore counts as a missed branch. The 50 missed branches lie in eight files,
-and ``pa_port_regs.sv`` (94.7 %) and ``pa_fft_bf.sv`` (90.6 %) have the
-lowest figures. ``make coverage`` prints the figures of each file with
-``lcov --list``, and ``verilator_coverage --annotate`` on
-``build/coverage/merged.dat`` marks the missed points in the sources.
+therefore counts as a missed branch. The 58 missed branches lie in ten files,
+and ``pa_index_counter.sv`` (89.1 %) and ``pa_fft_bf.sv`` (90.6 %) have the
+lowest figures. The six missed branches of ``pa_index_counter.sv`` are the
+carry into the upper half in the three instances of the 48-bit counter (the
+front end unit testbench and the top level in both builds), which only the
+narrow counters of ``index_counter`` reach and which section 4 proves.
+``make coverage`` prints the figures of each file with ``lcov --list``, and
+``verilator_coverage --annotate`` on ``build/coverage/merged.dat`` marks the
+missed points in the sources.
