@@ -79,7 +79,7 @@ sign-off prints them (``make pnr``, lines ``insertion_median``).
 Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
              BC (ps)   WC (ps)   BC (ps)   WC (ps)   BC (ps)   WC (ps)
 ===========  ========  ========  ========  ========  ========  ========
-pa_frontend        70       135      65.8     129.8      67.9     135.2
+pa_frontend        70       135      71.4     141.4      70.1     138.8
 pa_code            95       180     111.7     214.4     100.7     202.2
 pa_mf             125       240     139.0     259.8
 pa_fft            140       255     125.1     225.0
@@ -193,7 +193,9 @@ cells without fill, decap and tap cells, and macros the memory macros. The
 layout time is the wall time of the flow and the sign-off of one unit, on
 three threads with two units running at once. The cells include the hold
 buffers, which are numerous because the 50 ps hold uncertainty applies to
-every flop-to-flop path.
+every flop-to-flop path. pa_frontend was laid out last, after its input index
+counter became a module of its own, on four threads beside other jobs, and
+its layout time reflects that.
 
 The following table gives the results of the default build.
 
@@ -201,7 +203,7 @@ The following table gives the results of the default build.
 Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
              WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-pa_frontend     24.3    213.7     66.5     30.2         0    0  proved        14,468       0    45 s
+pa_frontend     16.7    207.8     74.5     29.1         0    0  proved        14,494       0    90 s
 pa_code         91.9    258.2     79.7     25.7         0    0  proved        17,541       4    45 s
 pa_mf           87.3    280.0     60.9     20.3         0    0  proved        50,900      45    75 s
 pa_fft          56.5    272.0     85.3     11.5         0    0  proved        30,716       4    57 s
@@ -216,7 +218,7 @@ The following table gives the results of the minimal build.
 Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
              WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-pa_frontend     19.7    211.9     67.1     30.7         0    0  proved        13,574       0    36 s
+pa_frontend     18.1    212.1     75.0     30.4         0    0  proved        13,614       0    98 s
 pa_code         73.7    251.9     87.8     27.9         0    0  proved        17,481       4    38 s
 pa_ctrl         23.6    186.0     80.9     28.3         0    0  proved        27,633       0    46 s
 ===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======

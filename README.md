@@ -118,8 +118,8 @@ that measured it, and the limits are the requirements'.
 | Line and branch coverage of the RTL, by lcov | 100.0% of 1,889 lines, 99.1% of 6,188 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
-| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +17.8 ps (pa_ctrl, slow corner), worst hold slack +11.5 ps (pa_fft, fast corner) | no violation, no negative slack | `make pnr` |
-| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +19.7 ps (pa_frontend, slow corner), worst hold slack +27.9 ps (pa_code, fast corner) | no violation, no negative slack | `make pnr` |
+| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +16.7 ps (pa_frontend, slow corner), worst hold slack +11.5 ps (pa_fft, fast corner) | no violation, no negative slack | `make pnr` |
+| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +18.1 ps (pa_frontend, slow corner), worst hold slack +27.9 ps (pa_code, fast corner) | no violation, no negative slack | `make pnr` |
 | Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
 The setup slack in the synthesis row is taken after area recovery, which
