@@ -22,7 +22,6 @@ module pa_seq
   // next strobe, and a selection follows its strobe by up to two cycles.
   localparam logic [1:0] START_GUARD = 2'd3;
   localparam logic [3:0] ENTRIES = 4'(RESULT_DEPTH);
-  localparam int HALF_W = NCO_W / 2;
 
   // --------------------------------------------------------------------------
   // Selection capture
@@ -111,20 +110,6 @@ module pa_seq
   assign periods = 3'(job_r.periods_m1) + 3'd1;
   assign head_sideband = (jobs.head.mode == MODE_BOC_SIDE);
   assign head_lobe = head_sideband ? jobs.head.lobe : '0;
-
-  // The start words are summed from the queue head in the start cycle. Each
-  // sum is built in 16-bit halves, the high half for both carries, so that
-  // no carry chain is longer than 17 bits.
-  function automatic logic [NCO_W-1:0] split_sum(input logic [NCO_W-1:0] a,
-                                                 input logic [NCO_W-1:0] b);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high;
-    logic [HALF_W-1:0] high_carried;
-    low          = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(b[HALF_W-1:0]);
-    high         = a[NCO_W-1:HALF_W] + b[NCO_W-1:HALF_W];
-    high_carried = a[NCO_W-1:HALF_W] + b[NCO_W-1:HALF_W] + HALF_W'(1);
-    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
-  endfunction
 
   assign start_go = jobs.head_valid && !running && !busy_r && (reserved_r < ENTRIES) && head_ready;
 
@@ -386,8 +371,8 @@ module pa_seq
         words_r <= job_words;
       end
       if (start_go) begin
-        start_cfg_r.words.carr <= split_sum(jobs.head.carr_start, head_lobe);
-        start_cfg_r.words.rate <= split_sum(jobs.head.rate, jobs.head.cdopp_start);
+        start_cfg_r.words.carr <= split_add(jobs.head.carr_start, head_lobe, 1'b0);
+        start_cfg_r.words.rate <= split_add(jobs.head.rate, jobs.head.cdopp_start, 1'b0);
         start_cfg_r.presum_log2 <= jobs.head.presum_log2;
         start_cfg_r.tap_bank <= jobs.head.tap_bank;
         start_cfg_r.out_shift <= jobs.head.out_shift;

@@ -73,7 +73,6 @@ module pa_seq_schedule
   // Constants
   // --------------------------------------------------------------------------
   localparam logic [6:0] DISTANCE_MAX = 7'd64;
-  localparam int HALF_W = COUNT_W / 2;
 
   typedef enum logic [1:0] {
     RUN_IDLE,
@@ -158,26 +157,6 @@ module pa_seq_schedule
       end
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Blanked count of a pass
-  // --------------------------------------------------------------------------
-  // The difference is built in 16-bit halves, as a sum with the inverted
-  // word and the high half for both carries, so that no carry chain between
-  // the port choice and the record is longer than 17 bits. Synthesis joins
-  // halves of a plain difference back into one chain.
-  function automatic logic [COUNT_W-1:0] split_difference(input logic [COUNT_W-1:0] a,
-                                                          input logic [COUNT_W-1:0] b);
-    logic [COUNT_W-1:0] inverted;
-    logic [   HALF_W:0] low;
-    logic [ HALF_W-1:0] high;
-    logic [ HALF_W-1:0] high_carried;
-    inverted = ~b;
-    low = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(inverted[HALF_W-1:0]) + (HALF_W + 1)'(1);
-    high = a[COUNT_W-1:HALF_W] + inverted[COUNT_W-1:HALF_W];
-    high_carried = a[COUNT_W-1:HALF_W] + inverted[COUNT_W-1:HALF_W] + HALF_W'(1);
-    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
-  endfunction
 
   // --------------------------------------------------------------------------
   // Selection processing
@@ -286,7 +265,7 @@ module pa_seq_schedule
       if (ends_interval_q && ends_pass_q) begin
         record_push    = 1'b1;
         record.start   = pass_index_r;
-        record.blanked = split_difference(job_blanked, pass_blanked_r);
+        record.blanked = split_add(job_blanked, ~pass_blanked_r, 1'b1);
         record.last_job = cur_last;
         if (cur_last) begin
           state_d = RUN_IDLE;

@@ -303,4 +303,27 @@ package pa_pkg;
   localparam int IRQ_JOB_DONE = 1;
   localparam int IRQ_ERROR    = 2;
 
+  // --------------------------------------------------------------------------
+  // Split adder
+  // --------------------------------------------------------------------------
+  // A 32-bit sum built in 16-bit halves, the high half for both carries, so
+  // that no carry chain is longer than 17 bits. A difference is the sum with
+  // the inverted word and a carry in. Synthesis joins the halves of a plain
+  // sum or difference back into one chain, so the form is kept by hand.
+  localparam int SPLIT_W      = 32;
+  localparam int SPLIT_HALF_W = SPLIT_W / 2;
+
+  function automatic logic [SPLIT_W-1:0] split_add(input logic [SPLIT_W-1:0] a,
+                                                   input logic [SPLIT_W-1:0] b,
+                                                   input logic carry_in);
+    logic [  SPLIT_HALF_W:0] low;
+    logic [SPLIT_HALF_W-1:0] high;
+    logic [SPLIT_HALF_W-1:0] high_carried;
+    low = (SPLIT_HALF_W + 1)'(a[SPLIT_HALF_W-1:0]) + (SPLIT_HALF_W + 1)'(b[SPLIT_HALF_W-1:0]) +
+        (SPLIT_HALF_W + 1)'(carry_in);
+    high = a[SPLIT_W-1:SPLIT_HALF_W] + b[SPLIT_W-1:SPLIT_HALF_W];
+    high_carried = a[SPLIT_W-1:SPLIT_HALF_W] + b[SPLIT_W-1:SPLIT_HALF_W] + SPLIT_HALF_W'(1);
+    return {low[SPLIT_HALF_W] ? high_carried : high, low[SPLIT_HALF_W-1:0]};
+  endfunction
+
 endpackage
