@@ -156,8 +156,8 @@ of section 2, are given in the following table.
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
-Lines                    1,889 / 1,889     100.0 %    90 %
-Branches                 6,130 / 6,188     99.1 %     90 %
+Lines                    1,871 / 1,871     100.0 %    90 %
+Branches                 6,094 / 6,152     99.1 %     90 %
 Cover points             74 / 74           all hit    all hit
 ======================== ================= ========== ==========
 

@@ -115,7 +115,7 @@ that measured it, and the limits are the requirements'.
 | Standard-cell area, minimal build | 13,137 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
 | Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +183 ps default, +158 ps minimal; estimate +273 ps default, +246 ps minimal | 0 ps | `make synth` |
-| Line and branch coverage of the RTL, by lcov | 100.0% of 1,889 lines, 99.1% of 6,188 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
+| Line and branch coverage of the RTL, by lcov | 100.0% of 1,871 lines, 99.1% of 6,152 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +16.7 ps (pa_frontend, slow corner), worst hold slack +11.5 ps (pa_fft, fast corner) | no violation, no negative slack | `make pnr` |
