@@ -7,3 +7,8 @@
 # categories stay covered.
 -Wno-unused-but-set-variable
 -Wno-unused-package-parameter
+
+# The tracker's file list carries the acquisition engine's package for the
+# shared APB interface, whose types and functions the tracker does not use.
+-Wno-unused-package-typedef
+-Wno-unused-package-subroutine

@@ -46,8 +46,12 @@ module pa_ram_1r1w #(
     logic [PADDED_W-1:0] padded_wdata;
     logic [PADDED_W-1:0] padded_rdata;
 
-    assign padded_wdata = PADDED_W'(wdata);
-    assign rdata        = padded_rdata[WIDTH-1:0];
+    if (PADDED_W == WIDTH) begin : g_exact
+      assign padded_wdata = wdata;
+    end else begin : g_padded
+      assign padded_wdata = PADDED_W'(wdata);
+    end
+    assign rdata = padded_rdata[WIDTH-1:0];
 
     if (DEPTH != MACRO_DEPTH) begin : g_unsupported
       $error("pa_ram_1r1w: no macro of depth %0d", DEPTH);

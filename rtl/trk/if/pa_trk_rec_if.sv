@@ -7,12 +7,12 @@ interface pa_trk_rec_if;
   import pa_trk_pkg::*;
 
   logic                           valid;
-  pa_trk_record_t                 record;
+  pa_trk_record_t                 data;
   logic           [CHANNEL_W-1:0] channel;
 
-  modport comb(output valid, output record, output channel);
+  modport comb(output valid, output data, output channel);
 
-  modport record(input valid, input record, input channel);
+  modport record(input valid, input data, input channel);
 
-  modport monitor(input valid, input record, input channel);
+  modport monitor(input valid, input data, input channel);
 endinterface

@@ -44,8 +44,8 @@ interface pa_trk_sched_if;
   );
 
   modport lane(
-      output count,
-      output rate_error,
+      input count,
+      input rate_error,
       input proc,
       input slot,
       input index,
@@ -53,46 +53,46 @@ interface pa_trk_sched_if;
       input pair,
       input gap,
       input gap_cycle,
-      output write_back,
-      output wb_slot,
+      input write_back,
+      input wb_slot,
       input load_slot,
       input load_block,
-      output done,
-      output done_block
+      input done,
+      input done_block
   );
 
   modport chanmem(
-      output count,
-      output rate_error,
-      output proc,
-      output slot,
-      output index,
-      output block,
-      output pair,
+      input count,
+      input rate_error,
+      input proc,
+      input slot,
+      input index,
+      input block,
+      input pair,
       input gap,
       input gap_cycle,
       input write_back,
       input wb_slot,
       input load_slot,
       input load_block,
-      output done,
-      output done_block
+      input done,
+      input done_block
   );
 
   modport ctrl(
       input count,
       input rate_error,
-      output proc,
-      output slot,
-      output index,
-      output block,
-      output pair,
-      output gap,
-      output gap_cycle,
-      output write_back,
-      output wb_slot,
-      output load_slot,
-      output load_block,
+      input proc,
+      input slot,
+      input index,
+      input block,
+      input pair,
+      input gap,
+      input gap_cycle,
+      input write_back,
+      input wb_slot,
+      input load_slot,
+      input load_block,
       input done,
       input done_block
   );

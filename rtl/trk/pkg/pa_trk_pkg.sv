@@ -392,7 +392,9 @@ package pa_trk_pkg;
   function automatic pa_trk_cfg_t unpack_cfg(input logic [CFG_ROWS*CFG_ROW_W-1:0] rows);
     logic [CFG_WORDS-1:0][31:0] words;
     pa_trk_cfg_t cfg;
-    words            = rows;
+    for (int w = 0; w < CFG_WORDS; w++) begin
+      words[w] = rows[32*w+:32];
+    end
     cfg.port         = words[CFG_CTRL][0];
     cfg.data_en      = words[CFG_CTRL][1];
     cfg.pilot_en     = words[CFG_CTRL][2];
