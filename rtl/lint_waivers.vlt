@@ -31,3 +31,36 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pa_fecfg_if.sv" -match "*blank_cfg*"
 // The minimal build keeps the second port's pins for a common pin-out and
 // never reads them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pa_top.sv" -match "*adc1_*"
+
+// ----------------------------------------------------------------------------
+// Pasilla-TRK
+// ----------------------------------------------------------------------------
+
+// The tracker package also serves the testbenches and the register map, so
+// some constants have no reader in the RTL. Its unpack functions take whole
+// register words and the stamp check a whole block number, of which they
+// read only the defined fields and the stamp bits.
+lint_off -rule UNUSEDPARAM -file "*rtl/trk/pkg/pa_trk_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/pkg/pa_trk_pkg.sv" -match "*function variable*"
+
+// The tracker writes whole words whatever the write strobes.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pa_apb_if.sv" -match "*pstrb*"
+
+// The lanes and memories follow wb_slot and load_slot of the gaps. The slot
+// number of the processing cycles is read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/if/pa_trk_sched_if.sv" -match "*'slot'*"
+
+// A STOP ends when the finished block matches its stamp, which holds only the
+// low bits of a block number.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/if/pa_trk_sched_if.sv" -match "*done_block*"
+
+// The START check reads only the configuration fields that can make a
+// channel illegal.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/ctrl/pa_trk_ctrl.sv" -match "*fetched*"
+
+// Family words have unused bits, which writes drop.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/ctrl/pa_trk_ctrl_family.sv" -match "*wdata*"
+
+// The lane's stored state leaves spare bits above its fields, written as
+// zero and never read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/if/pa_trk_chan_if.sv" -match "*load_state*"
