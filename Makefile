@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, synthesis and layout of Pasilla-ACQ
+# Makefile : lint, tests, synthesis and layout of Pasilla-ACQ and Pasilla-TRK
 # ============================================================================
 
 SHELL       := bash
@@ -25,6 +25,12 @@ MACROS         := fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46
 # File lists hold one path a line, with # or // comments.
 list_files   = $(filter-out -% +%,$(shell sed -e 's,//.*,,' -e 's,#.*,,' $(1)))
 MACRO_SOURCES = $(call list_files,$(MACRO_LIST))
+
+# ---- Tracker ----
+# Pasilla-TRK has one build and its own file list, top-level testbench and
+# unit testbenches.
+TRK_TOP        := pa_trk
+TRK_LIST       := rtl/pa_trk.f
 
 # ---- Builds ----
 BUILDS                 := default minimal
@@ -84,6 +90,10 @@ lint-verilator:
 	    $(wildcard $(LINT_WAIVERS)) \
 	    $(addprefix -G,$(PARAMETERS_$(build))) \
 	    -f $(RTL_LIST) -f $(MACRO_LIST);)
+	@echo "lint: verilator, $(TRK_TOP)"
+	@$(call require_files,$(TRK_LIST))
+	@$(VERILATOR) --lint-only -Wall --top-module $(TRK_TOP) \
+	  $(wildcard $(LINT_WAIVERS)) -f $(TRK_LIST) -f $(MACRO_LIST)
 
 lint-slang:
 	@$(call require_tools,$(SLANG))
@@ -94,6 +104,10 @@ lint-slang:
 	    $(addprefix -f ,$(wildcard $(SLANG_WAIVERS))) \
 	    $(foreach parameter,$(PARAMETERS_$(build)),-G $(parameter)) \
 	    -f $(RTL_LIST) -f $(MACRO_LIST);)
+	@echo "lint: slang, $(TRK_TOP)"
+	@$(call require_files,$(TRK_LIST))
+	@$(SLANG) --top $(TRK_TOP) $(SLANG_WARNINGS) \
+	  $(addprefix -f ,$(wildcard $(SLANG_WAIVERS))) -f $(TRK_LIST) -f $(MACRO_LIST)
 
 # ---- Elaboration ----
 elab:
@@ -102,13 +116,18 @@ elab:
 	@$(foreach build,$(BUILDS), \
 	  echo "elab: $(build) build"; \
 	  $(call elab_command,$(TOP),$(RTL_LIST),$(MACRO_SOURCES),$(MACROS),$(PARAMETERS_$(build)));)
+	@echo "elab: $(TRK_TOP)"
+	@$(call require_files,$(TRK_LIST))
+	@$(call elab_command,$(TRK_TOP),$(TRK_LIST),$(MACRO_SOURCES),$(MACROS),)
 
 # ---- Tests ----
 # A test is TESTBENCH:TEST:SEED:BUILD. The testbench "top" is dv/tb/tb.f with
-# module tb_top; any other name is dv/unit/NAME/tb.f with module tb_NAME.
+# module tb_top and "trk" is dv/trk/tb/tb.f with module tb_trk. A name
+# trk_NAME is dv/trk/unit/NAME/tb.f and any other name dv/unit/NAME/tb.f,
+# each with module tb_<name>. The tracker has one build, named default.
 # Test lists add entries with TESTS += ... in the fragments below.
 TESTS ?=
--include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk))
+-include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk dv/trk/tests.mk dv/trk/unit/*/tests.mk))
 
 TEST_DIR     := $(BUILD_DIR)/test
 TEST_TIMEOUT ?= 3600
@@ -120,10 +139,12 @@ PASS_PATTERN ?= ^TEST( [^ ]+)? PASSED
 # state starts random.
 TB_PARAMETERS_top ?= $(BUILD_PARAMETERS)
 TB_DUT_top        ?= $(TOP)
+TB_DUT_trk        ?= $(TRK_TOP)
 
 test_field = $(word $(2),$(subst :, ,$(1)))
 test_name  = $(subst :,.,$(1))
-tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f,dv/unit/$(1)/tb.f)
+tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f,$(if $(filter trk,$(1)),dv/trk/tb/tb.f, \
+               $(if $(filter trk_%,$(1)),dv/trk/unit/$(patsubst trk_%,%,$(1))/tb.f,dv/unit/$(1)/tb.f)))
 tb_params  = $(filter $(addsuffix =%,$(TB_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
 
 # A run passes when the simulator exits with 0 and the testbench printed its
@@ -159,10 +180,18 @@ test: $(TEST_STATUS)
 # ---- Synthesis ----
 SYNTH_DIR := $(BUILD_DIR)/synth
 
-synth: $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/area_split.rpt)
-	@$(foreach build,$(BUILDS), \
-	  echo "synth: $(build) build"; \
+synth: $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/area_split.rpt) $(SYNTH_DIR)/trk/area_split.rpt
+	@$(foreach build,$(BUILDS) trk, \
+	  echo "synth: $(build)"; \
 	  cat $(SYNTH_DIR)/$(build)/area_split.rpt $(SYNTH_DIR)/$(build)/wns.rpt;)
+
+# The tracker has one build, synthesized from its own file list.
+$(SYNTH_DIR)/trk/area_split.rpt: FORCE
+	@$(call require_tools,$(SYNTH_TOOLS))
+	@$(call require_files,$(TRK_LIST) $(SDC_FILE) $(CELL_LIBS_WC) $(MACRO_LIBS))
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(call synth_command,$(TRK_TOP),$(TRK_LIST),,$(@D)) 2>&1 | tee $(@D)/synth.log
+	@$(call require_files,$@ $(call synth_netlist,$(@D),$(TRK_TOP)))
 
 $(SYNTH_DIR)/%/area_split.rpt: FORCE
 	@$(call require_tools,$(SYNTH_TOOLS))

@@ -1,5 +1,5 @@
 # ============================================================================
-# pa_top.sdc : clock and port timing of pa_top and its units
+# pa_top.sdc : clock and port timing of both blocks and their units
 # ============================================================================
 
 # ---- Clock ----
@@ -31,7 +31,8 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # fast corner and 35 ps at the slow one, so the virtual clock takes each
 # figure as a range of 20 ps either way at the fast corner and 40 ps at the
 # slow one, with every check on the pessimistic side of the range. pa_top
-# takes the figures of pa_fft, the unit with the deepest tree.
+# takes the figures of pa_fft, the unit with the deepest tree. pa_trk has not
+# been laid out, so it takes the same figures as pa_top until it is.
 set insertion_delays {
   pa_frontend_unit { 70 135}
   pa_code_unit     { 95 180}
@@ -41,6 +42,7 @@ set insertion_delays {
   pa_peak_unit     { 80 155}
   pa_ctrl_unit     { 85 165}
   pa_top           {140 255}
+  pa_trk           {140 255}
 }
 set insertion_spread 20.0
 
@@ -136,7 +138,7 @@ boundary 900.0 {results_head* results_count*}
 boundary 1300.0 {results_pop}
 
 # ---- Block ports ----
-# The ADC, APB and interrupt ports of pa_top, which pa_frontend and pa_ctrl
+# The ADC, APB and interrupt ports of pa_top and pa_trk, which pa_frontend and pa_ctrl
 # carry on their own wrappers, meet logic of the surrounding chip, which gets
 # 30 % of the period on each side. Its flops are assumed to have no hold
 # margin of their own.
