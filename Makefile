@@ -299,9 +299,17 @@ equivalence: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/equivalence/passed)
 # Each runs a script of the project, which must exist.
 export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN
 
-coverage formal mutants:
+coverage formal:
 	@$(call require_files,scripts/$@.sh)
 	bash scripts/$@.sh
+
+# Both blocks run and report before the target fails.
+mutants:
+	@$(call require_files,scripts/$@.sh)
+	status=0; \
+	bash scripts/$@.sh acq || status=1; \
+	TOP=$(TRK_TOP) RTL_LIST=$(TRK_LIST) bash scripts/$@.sh trk || status=1; \
+	exit $$status
 
 # ---- Housekeeping ----
 # Programs that the CI targets need, for the CI set-up.

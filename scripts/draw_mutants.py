@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# draw_mutants.py : draw the one-line RTL faults of the mutant table
+# draw_mutants.py : draw the one-line RTL faults of a mutant table
 # ============================================================================
 import argparse
 import re
@@ -9,44 +9,95 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = Path("dv/mutants/mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
-# ---- Units and their tests ----
-# Each unit lists its RTL folder, and each file is tested by one unit
-# testbench. The test is that testbench's broad random test, unless the line
-# names something that one of its directed tests aims at.
-UNITS = ["frontend", "code", "mf", "fft", "nc", "peak", "ctrl"]
+# ---- Blocks ----
+# Each block has its own units, table, draw seed and tests. Every file of a
+# unit maps to a group of tests, and a line's test is the group's broad test
+# unless the line names something that one of the group's directed tests
+# aims at.
+BLOCKS = {
+    "acq": {
+        "rtl": "rtl",
+        "units": ["frontend", "code", "mf", "fft", "nc", "peak", "ctrl"],
+        "table": Path("dv/mutants/mutants.tsv"),
+        "source": "pasilla",
+        "prefix": "M",
+        "group_of_file": [
+            (r"^rtl/frontend/", "frontend"),
+            (r"^rtl/code/", "code"),
+            (r"^rtl/mf/", "mf"),
+            (r"^rtl/fft/", "fft"),
+            (r"^rtl/nc/", "fft"),
+            (r"^rtl/peak/", "peak"),
+            (r"^rtl/ctrl/pa_seq", "seq"),
+            (r"^rtl/ctrl/pa_(ctrl_regs|job_stage|job_queue|port_regs)\.sv$", "ctrl_regs"),
+        ],
+        "default_test": {
+            "frontend":  "frontend:random:1:default",
+            "code":      "code:random:1:default",
+            "mf":        "mf:random:1:default",
+            "fft":       "fft:random:5:default",
+            "peak":      "peak:random:1:default",
+            "seq":       "seq:random:1:default",
+            "ctrl_regs": "ctrl_regs:all:1:default",
+        },
+        "directed_test": {
+            "code": [(r"wrap", "code:wrap:4:default")],
+            "mf":   [(r"saturat|clip", "mf:strong:1:default")],
+            "fft":  [(r"abort", "fft:abort:2:default"),
+                     (r"overrun|pending|hazard", "fft:overrun:3:default")],
+            "peak": [(r"abort", "peak:abort:4:default"),
+                     (r"tie", "peak:ties:3:default")],
+        },
+    },
 
-TESTBENCH_OF_FILE = [
-    (r"^rtl/frontend/", "frontend"),
-    (r"^rtl/code/", "code"),
-    (r"^rtl/mf/", "mf"),
-    (r"^rtl/fft/", "fft"),
-    (r"^rtl/nc/", "fft"),
-    (r"^rtl/peak/", "peak"),
-    (r"^rtl/ctrl/pa_seq", "seq"),
-    (r"^rtl/ctrl/pa_(ctrl_regs|job_stage|job_queue|port_regs)\.sv$", "ctrl_regs"),
-]
-
-DEFAULT_TEST = {
-    "frontend":  "frontend:random:1:default",
-    "code":      "code:random:1:default",
-    "mf":        "mf:random:1:default",
-    "fft":       "fft:random:5:default",
-    "peak":      "peak:random:1:default",
-    "seq":       "seq:random:1:default",
-    "ctrl_regs": "ctrl_regs:all:1:default",
+    # The lane and the combiner have unit testbenches. The other units are
+    # tested at the top level, where smoke and mixed48 are the broad tests
+    # and regs is the broad test of the register file.
+    "trk": {
+        "rtl": "rtl/trk",
+        "units": ["input", "chanmem", "lane", "code", "comb", "record", "ctrl"],
+        "table": Path("dv/trk/mutants/mutants.tsv"),
+        "source": "pasilla-trk",
+        "prefix": "T",
+        "group_of_file": [
+            (r"^rtl/trk/input/", "input"),
+            (r"^rtl/trk/chanmem/", "chanmem"),
+            (r"^rtl/trk/lane/", "lane"),
+            (r"^rtl/trk/code/", "code"),
+            (r"^rtl/trk/comb/", "comb"),
+            (r"^rtl/trk/record/", "record"),
+            (r"^rtl/trk/ctrl/", "ctrl"),
+        ],
+        "default_test": {
+            "input":   "trk:smoke:1:default",
+            "chanmem": "trk:mixed48:1:default",
+            "lane":    "trk_lane:random:16:default",
+            "code":    "trk:mixed48:1:default",
+            "comb":    "trk_comb:random:1:default",
+            "record":  "trk:mixed48:1:default",
+            "ctrl":    "trk:regs:1:default",
+        },
+        "directed_test": {
+            "input":   [(r"\brate|recent", "trk:rate:1:default")],
+            "chanmem": [(r"commit", "trk:commit_gaps:1:default"),
+                        (r"missed", "trk:start_edges:1:default"),
+                        (r"stop", "trk:stop_start:1:default")],
+            "lane":    [(r"sat|clamp|_MAX\b|_MIN\b", "trk_lane:saturation:19:default")],
+            "code":    [(r"host|grant|gnt|ring|offer|win", "trk:fetch_burst:1:default")],
+            "record":  [(r"lost|overflow|full", "trk:fifo_full:1:default")],
+            "ctrl":    [(r"\brate", "trk:rate:1:default"),
+                        (r"commit|stag|\btag", "trk:commits:1:default"),
+                        (r"stamp", "trk:stamps:1:default"),
+                        (r"missed", "trk:start_edges:1:default"),
+                        (r"stop", "trk:stop_start:1:default")],
+        },
+    },
 }
 
-DIRECTED_TEST = {
-    "code": [(r"wrap", "code:wrap:4:default")],
-    "mf":   [(r"saturat|clip", "mf:strong:1:default")],
-    "fft":  [(r"abort", "fft:abort:2:default"),
-             (r"overrun|pending|hazard", "fft:overrun:3:default")],
-    "peak": [(r"abort", "peak:abort:4:default"),
-             (r"tie", "peak:ties:3:default")],
-}
+# Every line of a control folder is control logic.
+CONTROL_FOLDERS = ("rtl/ctrl/", "rtl/trk/ctrl/")
 
 # ---- Operators ----
 # Tried in this order on the code part of a line; the first that applies is
@@ -162,7 +213,7 @@ def mutate(code):
 
 
 def classify(path, code, by_folder=True):
-    if (by_folder and path.startswith("rtl/ctrl/")) or CONDITION.match(code):
+    if (by_folder and path.startswith(CONTROL_FOLDERS)) or CONDITION.match(code):
         return "control"
     assigned = ASSIGNED.match(code)
     names = [assigned.group(1)] if assigned else IDENTIFIER.findall(code)
@@ -171,29 +222,44 @@ def classify(path, code, by_folder=True):
     return "datapath"
 
 
-def testbench_of(path):
-    return next((testbench for pattern, testbench in TESTBENCH_OF_FILE if re.search(pattern, path)), None)
+def group_of(settings, path):
+    return next((group for pattern, group in settings["group_of_file"] if re.search(pattern, path)), None)
 
 
-def test_of(path, code, listed):
-    testbench = testbench_of(path)
-    test = next((directed for pattern, directed in DIRECTED_TEST.get(testbench, [])
-                 if re.search(pattern, code, re.IGNORECASE)), DEFAULT_TEST[testbench])
+def test_of(settings, path, code, listed):
+    group = group_of(settings, path)
+    test = next((directed for pattern, directed in settings["directed_test"].get(group, [])
+                 if re.search(pattern, code, re.IGNORECASE)), settings["default_test"][group])
     if test not in listed:
-        fail(f"test {test} for {path} is not listed in dv/unit/{testbench}/tests.mk")
+        fail(f"test {test} for {path} is not in the test lists")
     return test
 
 
+# ---- Listed tests ----
+# The acquisition engine's unit tests are listed one to a line. The
+# tracker's lists build names in loops, so make expands them.
+def listed_tests(name):
+    if name == "acq":
+        listed = set()
+        for tests_mk in sorted((ROOT / "dv/unit").glob("*/tests.mk")):
+            listed.update(re.findall(r"(?m)^[ \t]*TESTS[ \t]*\+=[ \t]*(\S+)", tests_mk.read_text()))
+        return listed
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(ROOT), "print-tests"],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        fail(f"make print-tests failed: {result.stderr.strip()}")
+    return {line.split()[0] for line in result.stdout.splitlines() if line.strip()}
+
+
 # ---- Candidate lines ----
-def candidates():
-    listed = set()
-    for tests_mk in sorted((ROOT / "dv/unit").glob("*/tests.mk")):
-        listed.update(re.findall(r"(?m)^[ \t]*TESTS[ \t]*\+=[ \t]*(\S+)", tests_mk.read_text()))
+def candidates(name):
+    settings = BLOCKS[name]
+    listed = listed_tests(name)
     lines = []
-    for unit in UNITS:
-        for source in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for unit in settings["units"]:
+        for source in sorted((ROOT / settings["rtl"] / unit).glob("*.sv")):
             path = source.relative_to(ROOT).as_posix()
-            if testbench_of(path) is None:
+            if group_of(settings, path) is None:
                 continue
             reset_depth = 0
             for number, text in enumerate(source.read_text().splitlines(), start=1):
@@ -212,22 +278,22 @@ def candidates():
                     continue
                 lines.append({"unit": unit, "file": path, "line": number, "class": classify(path, code),
                               "old": text.strip(), "new": (new_code + text[len(code):]).strip(),
-                              "test": test_of(path, code, listed)})
+                              "test": test_of(settings, path, code, listed)})
     return lines
 
 
 # ---- Seats per unit ----
 # A floor of one (two for a unit with one class only), then the rest by the
 # highest-averages rule on the candidate counts
-def apportion(counts, seats, minimum_of):
-    given = {unit: min(counts[unit], minimum_of[unit]) for unit in UNITS if counts.get(unit, 0)}
+def apportion(units, counts, seats, minimum_of):
+    given = {unit: min(counts[unit], minimum_of[unit]) for unit in units if counts.get(unit, 0)}
     if seats < sum(given.values()):
         fail(f"{seats} seats cannot give every unit its minimum")
     for _ in range(seats - sum(given.values())):
-        open_units = [unit for unit in UNITS if unit in given and given[unit] < counts[unit]]
+        open_units = [unit for unit in units if unit in given and given[unit] < counts[unit]]
         if not open_units:
             fail("too few candidate lines for the draw")
-        best = max(open_units, key=lambda unit: (counts[unit] / (given[unit] + 1), -UNITS.index(unit)))
+        best = max(open_units, key=lambda unit: (counts[unit] / (given[unit] + 1), -units.index(unit)))
         given[best] += 1
     return given
 
@@ -243,29 +309,33 @@ def shuf(items, count, source):
 # ---- Draw ----
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="acq")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--add-control", type=int, default=0)
     parser.add_argument("--add-datapath", type=int, default=0)
     arguments = parser.parse_args()
+    settings = BLOCKS[arguments.block]
+    units = settings["units"]
+    name = settings["table"]
 
     # The first draw writes the table, and a later draw only adds rows.
-    table = ROOT / TABLE
+    table = ROOT / name
     adding = bool(arguments.add_control or arguments.add_datapath)
     if table.exists() != adding:
-        fail(f"{TABLE} exists and only --add-control or --add-datapath may add rows" if table.exists()
-             else f"{TABLE} does not exist, so the first draw comes first")
+        fail(f"{name} exists and only --add-control or --add-datapath may add rows" if table.exists()
+             else f"{name} does not exist, so the first draw comes first")
     existing = []
     if adding:
         lines = table.read_text().splitlines()
         if lines[0].split("\t") != COLUMNS:
-            fail(f"{TABLE} does not start with the header {' '.join(COLUMNS)}")
+            fail(f"{name} does not start with the header {' '.join(COLUMNS)}")
         existing = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
 
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = [row for row in candidates() if (row["file"], row["line"]) not in taken]
+    pool = [row for row in candidates(arguments.block) if (row["file"], row["line"]) not in taken]
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
-    source = f"pasilla-{next_id}" if existing else "pasilla"
+    source = f"{settings['source']}-{next_id}" if existing else settings["source"]
     wanted = {"control": arguments.add_control if adding else arguments.control,
               "datapath": arguments.add_datapath if adding else arguments.datapath}
 
@@ -273,23 +343,25 @@ def main():
     for row in pool:
         counts[row["class"]][row["unit"]] = counts[row["class"]].get(row["unit"], 0) + 1
     minimum_of = {unit: 0 if adding else (1 if all(counts[kind].get(unit) for kind in wanted) else 2)
-                  for unit in UNITS}
-    seats = {kind: apportion(counts[kind], wanted[kind], minimum_of) if wanted[kind] else {} for kind in wanted}
+                  for unit in units}
+    seats = {kind: apportion(units, counts[kind], wanted[kind], minimum_of) if wanted[kind] else {}
+             for kind in wanted}
 
     drawn = []
-    for unit in UNITS:
+    for unit in units:
         for kind in ("control", "datapath"):
             rows = [row for row in pool if row["unit"] == unit and row["class"] == kind]
             chosen = set(shuf([f"{row['file']}:{row['line']}" for row in rows], seats[kind].get(unit, 0), source))
             drawn += [row for row in rows if f"{row['file']}:{row['line']}" in chosen]
 
+    table.parent.mkdir(parents=True, exist_ok=True)
     with table.open("a") as out:
         if not existing:
             out.write("\t".join(COLUMNS) + "\n")
         for offset, row in enumerate(drawn):
-            row["id"] = f"M{next_id + offset:02d}"
+            row["id"] = f"{settings['prefix']}{next_id + offset:02d}"
             out.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
-    print(f"{len(drawn)} rows added to {TABLE}")
+    print(f"{len(drawn)} rows added to {name}")
 
 
 if __name__ == "__main__":

@@ -1,28 +1,58 @@
 #!/usr/bin/env bash
 # ============================================================================
-# mutants.sh : run each mutant of the table against its test
+# mutants.sh : run each mutant of a block's table against its test
 # ============================================================================
 set -euo pipefail
 cd "$(dirname "$0")/.."
-
-export VERILATOR=${VERILATOR:-verilator} TOP=${TOP:-pa_top}
-export RTL_LIST=${RTL_LIST:-rtl/pa_rtl.f} MACRO_LIST=${MACRO_LIST:-rtl/pa_macros_sim.f}
-export LIMIT=${MUTANT_TIMEOUT:-900}
-OUT=$(realpath -m "${BUILD_DIR:-build}/mutants")
-export OUT
-export TABLE=dv/mutants/mutants.tsv WAIVERS=dv/mutants/waivers.tsv
 
 fail() {
   echo "mutants: error: $*" >&2
   exit 1
 }
 
+# ---- Block ----
+# acq runs every row of its table. trk runs the rows of the units listed in
+# its units.txt and reports the others as not run.
+BLOCK=${1:-acq}
+OUT=$(realpath -m "${BUILD_DIR:-build}/mutants")
+case $BLOCK in
+  acq)
+    export TOP=${TOP:-pa_top} RTL_LIST=${RTL_LIST:-rtl/pa_rtl.f} FOLDER=dv/mutants PREFIX=M
+    UNITS_FILE=
+    ;;
+  trk)
+    export TOP=${TOP:-pa_trk} RTL_LIST=${RTL_LIST:-rtl/pa_trk.f} FOLDER=dv/trk/mutants PREFIX=T
+    UNITS_FILE=$FOLDER/units.txt
+    OUT=$OUT/trk
+    ;;
+  *)
+    fail "unknown block $BLOCK (acq or trk)"
+    ;;
+esac
+
+export VERILATOR=${VERILATOR:-verilator} MACRO_LIST=${MACRO_LIST:-rtl/pa_macros_sim.f}
+export LIMIT=${MUTANT_TIMEOUT:-900} OUT
+export TABLE=$FOLDER/mutants.tsv WAIVERS=$FOLDER/waivers.tsv
+
 for tool in make git timeout "$VERILATOR" eqy sby; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 test "$(head -n 1 "$TABLE")" = $'id\tunit\tfile\tline\tclass\told\tnew\ttest' || fail "$TABLE has an unexpected header"
+git ls-files --error-unmatch "$TABLE" > /dev/null 2>&1 && git diff --quiet HEAD -- "$TABLE" \
+  || fail "$TABLE differs from the last commit, and the table is committed before any run"
 awk -F'\t' '/^[^#]/ && $2 == "" { exit 1 }' "$WAIVERS" || fail "a waiver has no reason"
-test "$(grep -c '^M' "$WAIVERS")" -le 2 || fail "more than two waivers"
+test "$(grep -c "^$PREFIX" "$WAIVERS")" -le 2 || fail "more than two waivers"
+
+# ---- Units that run ----
+# One unit a line, with # comments. A listed unit must have rows.
+if [ -n "$UNITS_FILE" ]; then
+  test -f "$UNITS_FILE" || fail "$UNITS_FILE is missing"
+  units=" $(sed 's/#.*//' "$UNITS_FILE" | xargs) "
+  test "$units" != "  " || fail "$UNITS_FILE lists no unit"
+  for unit in $units; do
+    cut -f 2 "$TABLE" | grep -qx "$unit" || fail "$UNITS_FILE lists $unit, which has no rows in $TABLE"
+  done
+fi
 
 # ---- One mutant ----
 # Prints the id, the outcome and the test. A build error or a wall-clock
@@ -58,11 +88,11 @@ mutant() {
     *) status=error ;;
   esac
 
-  if [ "$status" = survived ] && [ -f "dv/mutants/equivalent/$id.eqy" ]; then
-    (cd "$copy" && TMPDIR=/tmp timeout "$LIMIT" eqy -f -d eqy "dv/mutants/equivalent/$id.eqy") > "$copy/proof.log" 2>&1 \
+  if [ "$status" = survived ] && [ -f "$FOLDER/equivalent/$id.eqy" ]; then
+    (cd "$copy" && TMPDIR=/tmp timeout "$LIMIT" eqy -f -d eqy "$FOLDER/equivalent/$id.eqy") > "$copy/proof.log" 2>&1 \
       && status=equivalent || status=not-equivalent
-  elif [ "$status" = survived ] && [ -f "dv/mutants/equivalent/$id.sby" ]; then
-    (cd "$copy/dv/mutants/equivalent" && TMPDIR=/tmp timeout "$LIMIT" sby -f "$id.sby") > "$copy/proof.log" 2>&1 \
+  elif [ "$status" = survived ] && [ -f "$FOLDER/equivalent/$id.sby" ]; then
+    (cd "$copy/$FOLDER/equivalent" && TMPDIR=/tmp timeout "$LIMIT" sby -f "$id.sby") > "$copy/proof.log" 2>&1 \
       && status=equivalent || status=not-equivalent
   fi
   if [ "$status" = survived ] && grep -q "^$id"$'\t' "$WAIVERS"; then
@@ -75,12 +105,17 @@ export -f mutant
 # ---- Lines since the draw ----
 # Edits made since a row was drawn move its line. Reverse blame from the
 # commit of the row gives the line's number now, or another commit where
-# the line has since changed, and then the line is gone (0).
-rm -rf "$OUT" && mkdir -p "$OUT"
+# the line has since changed, and then the line is gone (0). Rows of units
+# that do not run yet go straight to the results.
+mkdir -p "$OUT" && rm -rf "$OUT/jobs" "$OUT/results" "$OUT/$PREFIX"[0-9]*
 head=$(git rev-parse HEAD)
 row=1
 while IFS=$'\t' read -r id unit file line class old new test; do
   row=$((row + 1))
+  if [ -n "$UNITS_FILE" ] && [[ $units != *" $unit "* ]]; then
+    echo "$id not-run $test" >> "$OUT/results"
+    continue
+  fi
   drawn=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | cut -d' ' -f1 | head -n 1)
   if [ "$drawn" != "$head" ] && [[ ! $drawn =~ ^0+$ ]]; then
     read -r last now < <(git blame --porcelain --reverse "$drawn..HEAD" -L "$line,$line" -- "$file" | head -n 1 | cut -d' ' -f1,2)
@@ -90,9 +125,14 @@ while IFS=$'\t' read -r id unit file line class old new test; do
 done < <(tail -n +2 "$TABLE") > "$OUT/jobs"
 
 # ---- Runs ----
-xargs -0 -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'mutant "$@"' _ < "$OUT/jobs" | sort > "$OUT/results"
+xargs -0 -r -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'mutant "$@"' _ < "$OUT/jobs" >> "$OUT/results"
+sort -o "$OUT/results" "$OUT/results"
 column -t "$OUT/results"
 rows=$(($(wc -l < "$TABLE") - 1))
+skipped=$(grep -c ' not-run ' "$OUT/results" || true)
 passed=$(grep -cE ' (killed|equivalent|waived) ' "$OUT/results" || true)
-echo "mutants: $passed of $rows killed, proved equivalent or waived"
-test "$passed" -eq "$rows"
+echo "mutants: $BLOCK, $passed of $((rows - skipped)) killed, proved equivalent or waived"
+if [ "$skipped" -gt 0 ]; then
+  echo "mutants: $BLOCK, $skipped of $rows not run, because their units are not listed in $UNITS_FILE"
+fi
+test "$passed" -eq "$((rows - skipped))"
