@@ -33,6 +33,7 @@ module pa_trk_ctrl_sva
 
     // Setup cycles and channel lookups
     input logic capture,
+    input logic lookup_in_range,
     input logic lookup_startable,
     input logic lookup_active,
 
@@ -191,6 +192,10 @@ module pa_trk_ctrl_sva
   a_setup_not_complete :
   assert property (capture |-> !pready);
 
+  a_lookup_channel :
+  assert property (command_valid |->
+                   lookup_in_range == (command_channel < CHANNEL_W'(NUM_CHANNELS)));
+
   a_lookup_current :
   assert property (command_valid && command_channel < CHANNEL_W'(NUM_CHANNELS) |->
                    lookup_startable == (idle[command_channel] || missed[command_channel]) &&
@@ -257,6 +262,7 @@ bind pa_trk_ctrl pa_trk_ctrl_sva u_sva (
     .code_req(code.req),
     .code_ack(code.ack),
     .capture(capture),
+    .lookup_in_range(u_channels.lookup_in_range_q),
     .lookup_startable(u_channels.lookup_startable_q),
     .lookup_active(u_channels.lookup_active_q),
     .command_valid(command_valid),

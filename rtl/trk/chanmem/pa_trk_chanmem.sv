@@ -42,8 +42,8 @@ module pa_trk_chanmem
   // and reads them in GAP_READ + 2j and + 2j + 1. Each access is decoded one
   // cycle early, so the memory controls and the write data select come from
   // flops. The groups run in step, and each resets its write select to its
-  // own value, which no write reads, so that synthesis keeps one select per
-  // group rather than joining them into one net of three groups' fan-out.
+  // own value, which no write reads, so that synthesis cannot join the
+  // selects of all three groups into one net of their combined fan-out.
   logic [         GAP_W-1:0] write_offset;
   logic [         GAP_W-1:0] read_offset;
   logic                      write_window;
@@ -146,9 +146,11 @@ module pa_trk_chanmem
 
   always_comb begin
     state_wdata = '0;
-    for (int source = 0; source < WRITE_SOURCES; source++) begin
-      if (write_select_q[source]) begin
-        state_wdata = state_wdata | lane_state[source/STATE_ROWS][STATE_ROW_W*(source%STATE_ROWS)+:STATE_ROW_W];
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      for (int row = 0; row < STATE_ROWS; row++) begin
+        if (write_select_q[STATE_ROWS*lane+row]) begin
+          state_wdata = state_wdata | lane_state[lane][STATE_ROW_W*row+:STATE_ROW_W];
+        end
       end
     end
   end

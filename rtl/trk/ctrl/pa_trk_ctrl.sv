@@ -264,17 +264,11 @@ module pa_trk_ctrl
     end
   end
 
-  // The reset, which comes through the buffer tree of every reset pin, gates
-  // both handshake outputs last.
-  logic transfer_refused;
-
-  assign transfer_refused = pready_q && (write_q ? write_error != ERR_NONE : read_error_q);
-  assign apb.pready       = pready_q && rst_n;
-  assign apb.pslverr      = transfer_refused && rst_n;
-
   // SAMPLE_COUNT returns the counter of its completion cycle, the cycle that
   // also stamps commands, so it bypasses the read register.
-  assign apb.prdata       = sample_count_q ? sched.count : prdata_q;
+  assign apb.pready  = pready_q && rst_n;
+  assign apb.prdata  = sample_count_q ? sched.count : prdata_q;
+  assign apb.pslverr = apb.pready && (write_q ? write_error != ERR_NONE : read_error_q);
 
   // --------------------------------------------------------------------------
   // Group memory accesses

@@ -128,10 +128,12 @@ module pa_trk_ctrl_channels
   // completes in a setup cycle, so the settled state and age there are the
   // state and stored age of the next cycle, where a STOP or COMMIT completes.
   // A START that finds its channel free keeps it free until it completes,
-  // because only a START leaves IDLE or MISSED.
+  // because only a START leaves IDLE or MISSED. free_next is the same
+  // settled view, for the setup cycle of a configuration access.
   logic [INDEX_RANGE-1:0]            startable_next;
   logic [INDEX_RANGE-1:0]            active_next;
   logic [INDEX_RANGE-1:0][AGE_W-1:0] age_next;
+  logic                              lookup_in_range_q;
   logic                              lookup_startable_q;
   logic                              lookup_active_q;
   logic [      AGE_W-1:0]            lookup_age_q;
@@ -149,10 +151,12 @@ module pa_trk_ctrl_channels
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      lookup_in_range_q  <= 1'b0;
       lookup_startable_q <= 1'b0;
       lookup_active_q    <= 1'b0;
       lookup_age_q       <= AGE_CLEAR;
     end else if (lookup) begin
+      lookup_in_range_q  <= lookup_channel < CHANNEL_W'(NUM_CHANNELS);
       lookup_startable_q <= startable_next[lookup_channel];
       lookup_active_q    <= active_next[lookup_channel];
       lookup_age_q       <= age_next[lookup_channel];
@@ -171,7 +175,7 @@ module pa_trk_ctrl_channels
 
   always_comb begin
     command_error = ERR_NONE;
-    if (command_channel >= CHANNEL_W'(NUM_CHANNELS)) begin
+    if (!lookup_in_range_q) begin
       command_error = ERR_CHANNEL;
     end else begin
       case (command)
