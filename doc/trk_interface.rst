@@ -90,7 +90,8 @@ reset is always accepted.
 Accepted strobes are numbered from 0, the first after reset, modulo 2^32. The
 number of a strobe is the sample index ``n`` of both its samples. The sample
 counter ``SC`` in a cycle is the number of strobes accepted in earlier cycles
-(modulo 2^32), and SAMPLE_COUNT reads it. Block ``b`` holds samples ``256 b``
+(modulo 2^32). A read of SAMPLE_COUNT returns ``SC`` of the cycle in which
+the read completes. Block ``b`` holds samples ``256 b``
 to ``256 b + 255``. The filling block in a cycle is ``SC[31:8]``, the block
 that the next accepted strobe belongs to.
 
@@ -115,9 +116,10 @@ cycle of the block's last strobe and lasts 1,280 cycles: four slots of 256
 processing cycles, each followed by a 64-cycle gap. Lane ``l`` serves channels
 ``4 l`` to ``4 l + 3`` and processes channel ``4 l + s`` in slot ``s``,
 sample ``256 b + t`` in processing cycle ``t``. A record is written into the
-FIFO within 48 cycles after the end of the slot in which its interval ends.
-With an empty FIFO a record is at the head at most 3,000 cycles after the
-strobe of its interval's last sample.
+FIFO at most 70 cycles after the last processing cycle of the slot in which
+its interval ends.
+With strobes at the nominal rate and an empty FIFO, a record is at the head
+at most 3,000 cycles after the strobe of its interval's last sample.
 
 4 Channel model
 ===============
@@ -263,7 +265,8 @@ to its record.
 A COMMIT stamped ``k`` applies at the first interval start ``m_s`` whose
 sample ``n = S + m_s`` lies at or after ``256 (k + 1)``. When several commits
 qualify at one interval start, the last accepted one applies. A commit applied
-again changes nothing.
+again changes nothing. Note that ``S`` is an interval start, so a commit to an
+ARMED channel with ``256 (k + 1) <= S`` applies from the first interval.
 
 4.8 Records
 -----------
@@ -346,7 +349,9 @@ Every interval whose last sample lies in block ``k`` or earlier gives its
 record. The unfinished interval is discarded. The channel reads as STOPPING
 until block ``k + 1`` has been processed, at most 1,300 cycles after that
 block fills, and then as IDLE. A STOP of an ARMED channel whose start sample
-lies after block ``k`` gives no record.
+lies after block ``k`` gives no record. A channel that is STOPPING never goes
+to MISSED and never raises IRQ_STATUS.MISSED, even when its start sample was
+out of range.
 
 5.4 COMMIT
 ----------
@@ -431,7 +436,9 @@ The FIFO holds 128 records. The host reads the head record through the
 channel leave in sequence order, and every record of an interval whose last
 sample lies in block ``b`` leaves before any record of block ``b + 1``. Their
 order within a block is free. A record that finds the FIFO full is dropped,
-the channel's bit in LOST is set and IRQ_STATUS.OVERFLOW is set.
+the channel's bit in LOST is set and IRQ_STATUS.OVERFLOW is set. A POP that
+completes in the cycle in which a record arrives at a full FIFO frees its entry
+first, so that record is kept.
 
 7 Registers
 ===========
@@ -467,7 +474,8 @@ Address         Name             Type Description
 7.1 Bus behaviour
 -----------------
 
-Every register resets to zero except ID. Address bits 1:0 are ignored, and
+Every register resets to zero except ID, and bits that no table names read as
+zero. Address bits 1:0 are ignored, and
 pstrb is ignored, so every write writes the whole word. A write to a read-only
 register is ignored without an error, and reading a write-only register
 returns zero. An address outside the map, including the unused words inside
@@ -483,7 +491,7 @@ access phase with pready low.
 Access                                  Wait cycles
 ======================================= ===========
 Register read, RECORD read              1
-RECORD read just after a POP            at most 4
+RECORD read or POP just after a POP     at most 4
 Channel configuration read or write     at most 16
 START                                   at most 16
 CODE read or write                      at most 64
