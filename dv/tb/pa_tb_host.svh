@@ -2,41 +2,28 @@
 // pa_tb_host.svh : APB host with register, job and report tasks
 // ============================================================================
 
-class pa_tb_host;
-  virtual pa_tb_bus_if       bus;
+class pa_tb_host extends pa_tb_apb_host;
 
   // ---- Shared state ----
-  pa_tb_scoreboard           scoreboard;
-  pa_tb_stream               streams     [    NUM_PORTS];
-  pa_tb_blanker              blankers    [    NUM_PORTS];
-  semaphore                  bus_lock;
-  bit                        code_shadow [NUM_CODE_BUFS] [MAX_CODE_LEN];
-  bit                  [7:0] tap_shadow  [    NUM_PORTS] [   NUM_BANKS] [MAX_TAPS];
-  int                        ntaps_shadow[    NUM_PORTS] [   NUM_BANKS];
-  int                        last_waits;
-  longint                    last_done;
-  pa_tb_job                  submitted   [            $];
-  int                        error_codes [            $];
+  pa_tb_scoreboard       scoreboard;
+  pa_tb_stream           streams     [    NUM_PORTS];
+  pa_tb_blanker          blankers    [    NUM_PORTS];
+  bit                    code_shadow [NUM_CODE_BUFS] [MAX_CODE_LEN];
+  bit              [7:0] tap_shadow  [    NUM_PORTS] [   NUM_BANKS] [MAX_TAPS];
+  int                    ntaps_shadow[    NUM_PORTS] [   NUM_BANKS];
+  pa_tb_job              submitted   [            $];
 
   // ---- Report reader state ----
-  bit                        reader_on;
-  bit                        reader_hold;
-  bit                        reader_busy;
-  int                        poll_gap;
-  longint                    arrivals    [            $];
-  int                        seen;
-  int                        popped;
+  bit                    reader_on;
+  bit                    reader_hold;
+  bit                    reader_busy;
+  int                    poll_gap;
+  longint                arrivals    [            $];
+  int                    seen;
+  int                    popped;
 
   function new(virtual pa_tb_bus_if bus);
-    this.bus    = bus;
-    bus_lock    = new(1);
-    bus.psel    = 1'b0;
-    bus.penable = 1'b0;
-    bus.pwrite  = 1'b0;
-    bus.paddr   = '0;
-    bus.pwdata  = '0;
-    bus.pstrb   = '0;
-    bus.pprot   = '0;
+    super.new(bus, REG_ERROR);
     reader_on   = 0;
     reader_hold = 0;
     reader_busy = 0;
@@ -47,126 +34,13 @@ class pa_tb_host;
     foreach (tap_shadow[p, b, t]) tap_shadow[p][b][t] = 0;
   endfunction
 
-  // ---- Bus transfer ----
-  task transfer(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
-                input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
-    bus_lock.get(1);
-    @(negedge bus.clk);
-    transfer_body(write, address, data, strobe, read_data, error);
-    bus_lock.put(1);
-  endtask
-
-  // Transfer whose access phase is sampled by the edge that ends cycle
-  // `at_cycle`, the cycle numbering of the recorded strobes. The bus is taken
-  // early, so the report reader cannot delay it.
-  task transfer_at(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
-                   input longint at_cycle, output bit [31:0] read_data, output bit error,
-                   input bit [3:0] strobe = 4'hF);
-    bus_lock.get(1);
-    @(negedge bus.clk);
-    if (bus.cycle > at_cycle - 1)
-      pa_tb_log::error($sformatf("transfer for cycle %0d asked at cycle %0d", at_cycle, bus.cycle));
-    while (bus.cycle < at_cycle - 1) @(negedge bus.clk);
-    transfer_body(write, address, data, strobe, read_data, error);
-    if (last_done - 1 != at_cycle)
-      pa_tb_log::error($sformatf("transfer for cycle %0d took cycle %0d", at_cycle, last_done - 1));
-    bus_lock.put(1);
-  endtask
-
-  // Inputs change on the falling edge, and outputs are read at the rising
-  // edge that completes the transfer. The select drops just after that edge
-  // so that a following transfer can start at the next falling edge. The
-  // caller holds the bus and starts at a falling edge.
-  task transfer_body(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
-                     input bit [3:0] strobe, output bit [31:0] read_data, output bit error);
-    int waits = 0;
-    bus.psel    = 1'b1;
-    bus.penable = 1'b0;
-    bus.pwrite  = write;
-    bus.paddr   = address;
-    bus.pwdata  = write ? data : 32'h0;
-    bus.pstrb   = write ? strobe : 4'h0;
-    bus.pprot   = 3'b000;
-    @(negedge bus.clk);
-    bus.penable = 1'b1;
-    forever begin
-      @(posedge bus.clk);
-      if (bus.pready === 1'b1) break;
-      waits++;
-      if (waits == 64) begin
-        pa_tb_log::error(
-            $sformatf(
-            "APB %s of %h: no bus.pready after 64 cycles", write ? "write" : "read", address));
-        break;
-      end
-    end
-    read_data = bus.prdata;
-    error     = bus.pslverr;
-    if ($isunknown(bus.prdata) && !write)
-      pa_tb_log::error($sformatf("APB read of %h returns unknown bits", address));
-    if ($isunknown(bus.pslverr))
-      pa_tb_log::error($sformatf("APB bus.pslverr unknown at %h", address));
-    #1;
-    bus.psel    = 1'b0;
-    bus.penable = 1'b0;
-    last_waits  = waits;
-    last_done   = bus.cycle;
-  endtask
-
-  // Write at a given cycle, with the shadows kept
-  task write_at(input bit [ADDR_W-1:0] address, input bit [31:0] data, input longint at_cycle,
-                output bit error);
-    bit [31:0] ignored;
-    transfer_at(1'b1, address, data, at_cycle, ignored, error);
-    if (!error) shadow_write(address, data, 4'hF);
-  endtask
-
-  task write(input bit [ADDR_W-1:0] address, input bit [31:0] data, output bit error,
-             input bit [3:0] strobe = 4'hF);
-    bit [31:0] ignored;
-    transfer(1'b1, address, data, strobe, ignored, error);
-    if (!error) shadow_write(address, data, strobe);
-  endtask
-
-  task read(input bit [ADDR_W-1:0] address, output bit [31:0] data, output bit error);
-    transfer(1'b0, address, 32'h0, 4'h0, data, error);
-  endtask
-
-  // Write that must be accepted
-  task write_ok(input bit [ADDR_W-1:0] address, input bit [31:0] data,
-                input bit [3:0] strobe = 4'hF);
-    bit error;
-    write(address, data, error, strobe);
-    if (error) pa_tb_log::error($sformatf("write of %h to %h refused", data, address));
-  endtask
-
-  task read_ok(input bit [ADDR_W-1:0] address, output bit [31:0] data);
-    bit error;
-    read(address, data, error);
-    if (error) pa_tb_log::error($sformatf("read of %h refused", address));
-  endtask
-
-  // Access that must be refused with the given code
-  task expect_refusal(input bit write, input bit [ADDR_W-1:0] address, input bit [31:0] data,
-                      input pa_error_e code, input string what, input bit [3:0] strobe = 4'hF);
-    bit [31:0] value;
-    bit        error;
-    transfer(write, address, data, strobe, value, error);
-    if (!error) begin
-      pa_tb_log::error($sformatf("%s: accepted, expected error %s", what, code.name()));
-      if (write) shadow_write(address, data, strobe);
-      return;
-    end
-    if (!write && value != 0)
-      pa_tb_log::error($sformatf("%s: refused read returns %h", what, value));
-    read_ok(REG_ERROR, value);
-    error_codes.push_back(value[3:0]);
-    if (value[3:0] != code)
-      pa_tb_log::error($sformatf("%s: ERROR reads %0d, expected %0d", what, value[3:0], code));
-  endtask
+  virtual function string error_name(int code);
+    pa_error_e name = pa_error_e'(code);
+    return name.name();
+  endfunction
 
   // ---- Shadows of code buffers and tap banks ----
-  function void shadow_write(bit [ADDR_W-1:0] address, bit [31:0] data, bit [3:0] strobe);
+  virtual function void shadow_write(bit [ADDR_W-1:0] address, bit [31:0] data, bit [3:0] strobe);
     for (int buffer = 0; buffer < NUM_CODE_BUFS; buffer++) begin
       int base = REG_CODE_BASE + buffer * CODE_STRIDE;
       if (address >= base && address < base + 4 * CODE_WORDS && strobe == 4'hF) begin
@@ -360,27 +234,5 @@ class pa_tb_host;
     foreach (ntaps_shadow[p, b]) ntaps_shadow[p][b] = 0;
     foreach (tap_shadow[p, b, t]) tap_shadow[p][b][t] = 0;
   endfunction
-
-  // Holds a transfer open while bus.rst_n is low and checks that it never
-  // completes
-  task probe_reset(input int cycles);
-    bus_lock.get(1);
-    @(negedge bus.clk);
-    bus.psel    = 1'b1;
-    bus.penable = 1'b0;
-    bus.pwrite  = 1'b0;
-    bus.paddr   = REG_ID;
-    @(negedge bus.clk);
-    bus.penable = 1'b1;
-    repeat (cycles) begin
-      @(posedge bus.clk);
-      if (bus.rst_n !== 1'b0) pa_tb_log::error("probe_reset ran past the reset");
-      if (bus.pready !== 1'b0) pa_tb_log::error("bus.pready is not low while bus.rst_n is low");
-    end
-    #1;
-    bus.psel    = 1'b0;
-    bus.penable = 1'b0;
-    bus_lock.put(1);
-  endtask
 
 endclass

@@ -16,6 +16,7 @@ package pa_tb_pkg;
   `include "pa_tb_job.svh"
   `include "pa_tb_model.svh"
   `include "pa_tb_scoreboard.svh"
+  `include "pa_tb_apb_host.svh"
   `include "pa_tb_host.svh"
   `include "pa_tb_selfcheck.svh"
 

@@ -4,7 +4,10 @@
 
 // ---- Satellite ----
 // chip_rate includes the code Doppler. The chip phase counts chips of the
-// tiered code at input index 0.
+// tiered code at input index 0. A satellite with a pilot code carries a data
+// and a pilot component on the same chip phase, the pilot turned by
+// pilot_phase radians and holding pilot_share of the power. Data symbols
+// last symbol_epochs primary periods each and repeat.
 class pa_tb_satellite;
   int        port;
   pa_tb_code code;
@@ -14,6 +17,15 @@ class pa_tb_satellite;
   real       doppler;
   real       carrier_phase;
   real       cn0;
+
+  // ---- Second component, symbols and ramps ----
+  pa_tb_code pilot;
+  real       pilot_share;
+  real       pilot_phase;
+  bit        symbols        [];
+  int        symbol_epochs;
+  real       chip_rate_ramp;
+  real       doppler_ramp;
 
   function new(int port, pa_tb_code code, real chip_rate, real chip_phase, real doppler, real cn0,
                bit boc = 0);
@@ -25,10 +37,45 @@ class pa_tb_satellite;
     this.cn0           = cn0;
     this.boc           = boc;
     this.carrier_phase = 0.0;
+    pilot              = null;
+    pilot_share        = 0.5;
+    pilot_phase        = 0.0;
+    symbol_epochs      = 1;
+    chip_rate_ramp     = 0.0;
+    doppler_ramp       = 0.0;
   endfunction
 
+  // Ramps are in chips per second and Hz per second from input index 0
   function real phase_at(real k);
-    return chip_phase + chip_rate * k / ADC_RATE;
+    real phase = chip_phase + chip_rate * k / ADC_RATE;
+    if (chip_rate_ramp != 0.0) phase += 0.5 * chip_rate_ramp * (k / ADC_RATE) * (k / ADC_RATE);
+    return phase;
+  endfunction
+
+  function real angle_at(real k);
+    real two_pi = 2.0 * 3.14159265358979323846;
+    real angle = two_pi * doppler * k / ADC_RATE + carrier_phase;
+    if (doppler_ramp != 0.0) angle += two_pi * 0.5 * doppler_ramp * (k / ADC_RATE) * (k / ADC_RATE);
+    return angle;
+  endfunction
+
+  // Sign of one component at a chip phase, with the BOC subcarrier
+  function real component(pa_tb_code component_code, real phase);
+    longint chip = longint'($floor(phase));
+    real    value = component_code.chip(chip) ? -1.0 : 1.0;
+    if (boc && (phase - $floor(phase)) >= 0.5) value = -value;
+    return value;
+  endfunction
+
+  // Data symbol at a chip phase, counted in periods of the data code
+  function real symbol(real phase);
+    longint period;
+    longint index;
+    if (symbols.size() == 0) return 1.0;
+    period = longint'($floor(phase / real'(code.length() * symbol_epochs)));
+    index  = period % symbols.size();
+    if (index < 0) index += symbols.size();
+    return symbols[index] ? -1.0 : 1.0;
   endfunction
 endclass
 
@@ -93,16 +140,35 @@ class pa_tb_plant;
     end
     foreach (satellites[s]) begin
       pa_tb_satellite satellite = satellites[s];
-      if (satellite.port == port) begin
-        real    phase = satellite.phase_at(real'(k));
-        longint chip  = longint'($floor(phase));
-        real    value = satellite.code.chip(chip) ? -1.0 : 1.0;
-        real    angle;
-        if (satellite.boc && (phase - $floor(phase)) >= 0.5) value = -value;
+      if (satellite.port == port && satellite.pilot == null) begin
+        real phase = satellite.phase_at(real'(k));
+        real value = satellite.component(satellite.code, phase);
+        real angle = satellite.angle_at(real'(k));
+        if (satellite.symbols.size() > 0) value = value * satellite.symbol(phase);
         value = value * amplitude(satellite.cn0);
-        angle = two_pi * satellite.doppler * real'(k) / ADC_RATE + satellite.carrier_phase;
         value_i += value * $cos(angle);
         value_q += value * $sin(angle);
+      end else if (satellite.port == port) begin
+        real phase = satellite.phase_at(real'(k));
+        real angle = satellite.angle_at(real'(k));
+        real data = satellite.component(
+            satellite.code, phase
+        ) * satellite.symbol(
+            phase
+        ) * amplitude(
+            satellite.cn0
+        ) * $sqrt(
+            1.0 - satellite.pilot_share
+        );
+        real pilot = satellite.component(
+            satellite.pilot, phase
+        ) * amplitude(
+            satellite.cn0
+        ) * $sqrt(
+            satellite.pilot_share
+        );
+        value_i += data * $cos(angle) + pilot * $cos(angle + satellite.pilot_phase);
+        value_q += data * $sin(angle) + pilot * $sin(angle + satellite.pilot_phase);
       end
     end
     foreach (bursts[b]) begin
