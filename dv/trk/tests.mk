@@ -1,0 +1,13 @@
+# ============================================================================
+# tests.mk : top-level tests of the tracker
+# ============================================================================
+
+TRK_TESTS := smoke selfcheck regs early_start signal_ca signal_l5 signal_e5a signal_e1 \
+             mixed48 stamps commits stop_start start_edges commit_gaps memory_start \
+             fetch_burst long_interval fifo_full rate reset saturation acc_saturation \
+             random_traffic
+
+TESTS += $(foreach test,$(TRK_TESTS),trk:$(test):1:default)
+TESTS += $(foreach test,smoke regs mixed48 stamps commit_gaps fifo_full rate reset \
+           random_traffic,trk:$(test):2:default)
+TESTS += trk:random_traffic:3:default
