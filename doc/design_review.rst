@@ -1,9 +1,9 @@
 ===============================
-Pasilla-ACQ design review
+Pasilla design review
 ===============================
 
-1 Findings
-==========
+1 Pasilla-ACQ findings
+======================
 
 The architecture was reviewed before any RTL was written, by readers who had
 only the requirements and the architecture. Each finding below was shown with a
@@ -58,4 +58,53 @@ C3     A first pass delayed by a full result FIFO    High      A job starts only
 C4     An abort meant for one job ends the next      Medium    ABORT carries the sequence number and is        abort_queued
        one, which has started in the meantime.                 refused with ABORT_SEQ unless that job is
                                                                running.
+=====  ============================================  ========  ==============================================  ==========================
+
+2 Pasilla-TRK findings
+======================
+
+The tracker's architecture was reviewed in the same way before its RTL was
+written, by a reader who had only the requirements and the architecture. The
+budgets that were recomputed and found to close are the 1,280 processing
+cycles per block, the bank hazard of the block buffer, 12 dumps in 48 cycles
+inside the gap, a record latency of about 2,600 cycles against 3,000, about
+0.39 code RAM reads a cycle and about 272 kbit of macros against 320. Each
+finding below was shown with a concrete failing case and has been fixed in the
+architecture and in the interface specification. The covering tests are
+top-level tests of ``dv/trk/tb`` unless a unit testbench is named.
+
+The findings, their fixes and their tests are given in the following table.
+
+=====  ============================================  ========  ==============================================  ==========================
+Item   Failing case                                  Severity  Fix                                             Covering test
+=====  ============================================  ========  ==============================================  ==========================
+TR-1   The pending update of 78 bits spans two       High      A commit is written as one row of 84 bits in    commit_gaps (commits aimed
+       64-bit configuration rows. Lanes read the               one cycle and read as one row in one cycle.     at every cycle of every
+       two rows four cycles apart, so a commit                                                                 gap), and the whole-row
+       between the reads loads the old NCO words                                                               assertion of the channel
+       under the new tag, N and shift.                                                                         memory checker
+TR-2   Channel A (lane 0, slot 3) ends an interval   Medium    The lane detects the end from the NCO step      stamps, and the block order
+       on sample 255 of block b. Dumped at the next            after the interval's last sample and dumps in   check of every test
+       interval's first sample, its record leaves              the block that holds it. An interval that ends
+       after that of channel B (slot 0), whose                 before a STOP gives its record.
+       interval ends in block b + 1.
+TR-3   A STOP issued while slot-0 channels are       High      Every command is stamped with the filling       stamps (commands in the
+       loaded for the next block drops a slot-3                block and applies from the next block. A        last cycle before a block
+       channel's finished interval with no record,             STOPPING state refuses configuration writes     fills and the first after,
+       while a slot-0 channel keeps its record.                and a new START until that block is processed.  on every slot), stop_start
+TR-4   Twelve E1 B/C channels in slot 0 started at   High      The start sample must lie at or after the       memory_start, start_edges
+       the first sample of the next block need 60              first sample of block k + 2, the armed channel
+       to 84 reads in one gap, and the state lacks             fetches its first words during block k + 1,
+       the previous chips that the late tap needs.             and the state keeps previous, current and next
+                                                               chips.
+TR-5   GPS C/A with N = 32 at -4 kHz gives an        Medium    No interval-length refusal. The sums take       long_interval (N = 32 at
+       interval of 2,618,887 samples against the               2,621,440 full-scale samples in 30 bits and     -10 kHz, from START and
+       32 ms limit of 2,618,880, so START or a loop            saturate beyond, with a flag in the record.     from a commit),
+       update is refused.                                                                                      acc_saturation, lane unit
+                                                                                                               test saturation
+TR-6   A sum saturated to -32,768 and rotated by 90  Low       Sums saturate symmetrically to plus and minus   combiner unit test
+       or 180 degrees overflows 16 bits.                       32,767 before the rotation.                     negative, saturation
+TR-6   All 48 components requesting a word and a     Low       The bound is 48 cycles against the 64-cycle     fetch_burst, and the
+       secondary chip in one cycle break a 32-cycle            fetch deadline, and host accesses wait at most  service-bound assertions
+       service bound.                                          64 cycles.                                      of the code RAM checker
 =====  ============================================  ========  ==============================================  ==========================
