@@ -1,0 +1,135 @@
+==============================
+Pasilla-TRK test plan
+==============================
+
+1 Testbenches
+=============
+
+The tracker is verified at three levels. The top-level testbench
+(``dv/trk/tb``) drives ``pa_trk`` through its pins only and compares every
+record, refusal, register value and state mask with a transaction-level
+reference model written from the interface specification alone. Two unit
+testbenches check the units whose arithmetic is hardest to reach from the
+pins, each against a model of its own: the lane (``dv/trk/unit/lane``) and
+the combiner (``dv/trk/unit/comb``). Bound checkers (``dv/trk/sva``) hold the
+handshakes, FIFOs and invariants of every unit and run in every test.
+
+The testbenches are given in the following table.
+
+=================== ============================= ==============================================
+Testbench           Device under test             Reference
+=================== ============================= ==============================================
+``trk``             ``pa_trk``, pins only          Transaction-level model of sections 3 to 6
+``trk_lane``        ``pa_trk_lane``                Channel model of sections 4 and 5
+``trk_comb``        ``pa_trk_comb``                Combiner model of section 6
+=================== ============================= ==============================================
+
+Each README in those folders describes the environment, the checks and the
+tests in full. The top-level testbench starts the design from random register
+and memory contents drawn from the seed, and every test has a cycle watchdog.
+
+1.1 Stimulus
+------------
+
+The RF plant is shared with the acquisition testbench. It sums satellites with
+data and pilot components at their relative phase (E1 B and C in phase with
+opposite sign, L5 and E5a I and Q in quadrature), secondary codes, data
+symbols, BOC(1,1), carrier and code Doppler with ramps, and Gaussian noise at
+a set C/N0, and quantizes each port to 4 bits. GPS C/A, GPS L5 and Galileo
+E5a primary codes are generated in the testbench from their public
+definitions (IS-GPS-200, IS-GPS-705 and the Galileo OS SIS ICD), independently
+of the family table, which the host programs from the specification's section
+9. Galileo E1 B and C codes are random 4,092-chip memory codes.
+
+1.2 Checks made in every test
+-----------------------------
+
+The following checks run in every top-level test:
+
+* every record, bit for bit, matched by channel and sequence number;
+* records of a channel in sequence order, and every record of block ``b``
+  before any record of block ``b + 1``;
+* a missing record only where the channel's LOST bit is set;
+* every refusal (pslverr and the ERROR code), and that nothing else is refused;
+* register read data, state masks and SAMPLE_COUNT against the model;
+* the wait states of section 7.1;
+* record latency at the nominal strobe rate against 3,000 cycles, and the
+  70-cycle bound after the slot in every case.
+
+2 Invariants
+============
+
+The invariants of the architecture are asserted in the bound checkers, as the
+following table gives. None of them is yet proved with SymbiYosys.
+
+============================================================ ===========================
+Invariant                                                    Checker
+============================================================ ===========================
+Every pair of every block reaches the lanes once, in order   ``pa_trk_input_sva``
+A bank row is never written while a slot still reads it      ``pa_trk_input_sva``
+A channel's state is never read before its last write-back   ``pa_trk_chanmem_sva``
+A commit row is written whole in one cycle                   ``pa_trk_chanmem_sva``
+A dump register is never overwritten while it is valid       ``pa_trk_lane_sva``
+Every dump is taken within 48 cycles, one record a dump      ``pa_trk_comb_sva``
+A fetch is granted within 48 cycles, a host access within 64 ``pa_trk_code_sva``
+Records leave the FIFO in order, count equals writes less    ``pa_trk_record_sva``
+pops, no write when full
+APB wait states, one state per channel, command stamps       ``pa_trk_ctrl_sva``
+============================================================ ===========================
+
+3 Corner cases
+==============
+
+The corner cases of the architecture and the design review are covered as the
+following table gives.
+
+============================================================ ==========================================
+Corner case                                                  Test
+============================================================ ==========================================
+Start at the first and the last sample of block k + 2,       ``start_edges``
+start at the last sample of block k + 1 (missed)
+Interval ending on the first and the last sample of a        ``stamps``
+block, in slot 0 and slot 3, records in block order
+Commit in the block of an interval boundary, two commits     ``commits``
+before one takes effect
+Commits aimed at every cycle of a group's gap (TR-1)         ``commit_gaps``
+Commands in the last cycle before a block fills and the      ``stamps``
+first after, on channels of every slot (TR-3)
+4,092-chip memory code wrapping inside a word                ``signal_e1``, ``trk_lane:memory``
+10,230-chip L5 code across the short cycle of register A     ``signal_l5``, ``trk_lane:l5``
+100-chip secondary code wrapping across a word               ``signal_e5a``, ``trk_lane:secondary``
+All 48 channels ending an interval in one block              ``mixed48``
+Record FIFO full with the host popping                       ``fifo_full``
+STOP, START refused while STOPPING, START when IDLE          ``stop_start``
+Twelve memory-coded channels started together (TR-4)        ``memory_start``
+Every component starting a word and an epoch in one cycle,   ``fetch_burst``
+with code RAM writes (TR-6)
+C/A with N = 32 at -10 kHz, from START and a commit (TR-5)   ``long_interval``
+Sums driven into saturation (TR-5)                           ``acc_saturation``, ``trk_lane:saturation``
+Full-scale negative sums at every rotation (TR-6)            ``trk_comb:negative``, ``saturation``
+Code RAM write beside running channels                       ``signal_e1``, ``fetch_burst``
+Reset in mid-traffic, access in the first cycle after reset  ``reset``
+Strobes less than five cycles apart, pauses                  ``rate``
+Start from random state                                      every test (``TB_DUT_trk``)
+============================================================ ==========================================
+
+4 Running the tests
+===================
+
+``make test`` runs every unit and top-level test listed in
+``dv/trk/tests.mk`` and ``dv/trk/unit/*/tests.mk``, beside those of the
+acquisition engine. One test runs with
+``make build/test/trk.<test>.<seed>.default/status``. The top-level tests
+simulate between 35,000 and 16 million cycles each, and the tracker
+simulates about 50,000 cycles a second with its checkers bound.
+
+5 Not yet covered
+=================
+
+The following are not covered by any test:
+
+* the sample counter wrapping past 2^32 and a sequence number past 2^16;
+* line, branch and cover-point coverage of the tracker, which ``make
+  coverage`` does not yet measure;
+* proofs of the invariants of section 2;
+* the gate-level and layout runs of the tracker.
