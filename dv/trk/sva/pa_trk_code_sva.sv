@@ -24,10 +24,11 @@ module pa_trk_code_sva
     input logic                   host_ack,
     input logic                   host_gnt,
 
-    // RAM
+    // RAM, accessed in the cycle after the grant
     input logic                   ram_enable,
     input logic                   ram_write,
-    input logic [CODE_ADDR_W-1:0] ram_addr
+    input logic [CODE_ADDR_W-1:0] ram_addr,
+    input logic [           31:0] ram_wdata
 );
 
   default clocking cb @(posedge clk);
@@ -62,12 +63,20 @@ module pa_trk_code_sva
   else $error("more than one code RAM grant in a cycle");
 
   a_access_granted :
-  assert property (ram_enable == (host_gnt || |lane_gnt))
-  else $error("code RAM access without exactly one grant");
+  assert property (since_reset_q != '0 |-> ram_enable == $past(host_gnt || |lane_gnt))
+  else $error("code RAM access without a grant in the cycle before");
+
+  a_host_requested :
+  assert property (host_gnt |-> host_req)
+  else $error("host granted without a request");
 
   a_host_access :
-  assert property (host_gnt |-> host_req && ram_write == host_write && ram_addr == host_addr)
+  assert property (host_gnt |=> ram_write == $past(host_write) && ram_addr == $past(host_addr))
   else $error("host grant with the wrong RAM access");
+
+  a_host_wdata :
+  assert property (host_gnt && host_write |=> ram_wdata == $past(host_wdata))
+  else $error("host write with the wrong RAM data");
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     for (genvar s = 0; s < FETCH_SOURCES; s++) begin : g_source
@@ -76,7 +85,7 @@ module pa_trk_code_sva
       else $error("lane %0d source %0d granted without a request", l, s);
 
       a_lane_access :
-      assert property (lane_gnt[l][s] |-> !ram_write && ram_addr == lane_addr[l][s])
+      assert property (lane_gnt[l][s] |=> !ram_write && ram_addr == $past(lane_addr[l][s]))
       else $error("lane %0d source %0d grant with the wrong RAM access", l, s);
 
       // Source contract: the address holds until the grant
@@ -198,11 +207,27 @@ module pa_trk_code_sva
   // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
-  // A shadow of the words that the host has written since reset.
+  // A shadow of the words that the host has written since reset, kept in
+  // grant order, which is the order of the RAM accesses.
   logic [             31:0] shadow         [   CODE_WORDS];
   logic [   CODE_WORDS-1:0] known_q;
   logic [             31:0] expect_q       [FETCH_LATENCY];
   logic [FETCH_LATENCY-1:0] expect_known_q;
+  logic                     read_gnt;
+  logic [  CODE_ADDR_W-1:0] read_addr;
+
+  always_comb begin
+    read_gnt  = host_gnt && !host_write;
+    read_addr = host_addr;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < FETCH_SOURCES; s++) begin
+        if (lane_gnt[l][s]) begin
+          read_gnt  = 1'b1;
+          read_addr = lane_addr[l][s];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,8 +238,8 @@ module pa_trk_code_sva
         known_q[host_addr] <= 1'b1;
         shadow[host_addr]  <= host_wdata;
       end
-      expect_q[0]       <= shadow[ram_addr];
-      expect_known_q[0] <= ram_enable && !ram_write && known_q[ram_addr];
+      expect_q[0]       <= shadow[read_addr];
+      expect_known_q[0] <= read_gnt && known_q[read_addr];
       for (int d = 1; d < FETCH_LATENCY; d++) begin
         expect_q[d]       <= expect_q[d-1];
         expect_known_q[d] <= expect_known_q[d-1];
@@ -238,7 +263,7 @@ bind pa_trk_code pa_trk_code_sva u_code_sva (
     .lane_gnt    (lane_gnt),
     .lane_rvalid (lane_rvalid),
     .lane_rsource(lane_rsource),
-    .rdata       (rdata_q),
+    .rdata       (ram_rdata),
     .host_req    (host.req),
     .host_write  (host.write),
     .host_addr   (host.addr),
@@ -246,6 +271,7 @@ bind pa_trk_code pa_trk_code_sva u_code_sva (
     .host_ack    (host.ack),
     .host_gnt    (host_gnt),
     .ram_enable  (ram_enable),
-    .ram_write   (ram_write),
-    .ram_addr    (ram_addr)
+    .ram_write   (write_q),
+    .ram_addr    (addr_q),
+    .ram_wdata   (host.wdata)
 );

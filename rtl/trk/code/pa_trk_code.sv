@@ -21,7 +21,7 @@ module pa_trk_code
   logic [NUM_LANES-1:0][     SOURCE_W-1:0]                  lane_rsource;
 
   logic [ SOURCE_W-1:0]                                     rsource_q;
-  logic [         31:0]                                     rdata_q;
+  logic [         31:0]                                     ram_rdata;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     assign lane_req[l]        = fetches[l].req;
@@ -29,7 +29,7 @@ module pa_trk_code
     assign fetches[l].gnt     = lane_gnt[l];
     assign fetches[l].rvalid  = lane_rvalid[l];
     assign fetches[l].rsource = lane_rsource[l];
-    assign fetches[l].rdata   = rdata_q;
+    assign fetches[l].rdata   = ram_rdata;
     assign lane_rsource[l]    = rsource_q;
   end
 
@@ -38,6 +38,7 @@ module pa_trk_code
   // --------------------------------------------------------------------------
   logic [NUM_LANES-1:0][FETCH_SOURCES-1:0] lane_offer;
   logic [NUM_LANES-1:0]                    lane_win;
+  logic                                    host_win;
   logic                                    host_gnt;
   logic                                    host_busy;
   logic [ SOURCE_W-1:0]                    gnt_source;
@@ -50,18 +51,16 @@ module pa_trk_code
       .host_busy (host_busy),
       .lane_offer(lane_offer),
       .lane_win  (lane_win),
+      .host_win  (host_win),
       .lane_gnt  (lane_gnt),
       .host_gnt  (host_gnt),
       .gnt_source(gnt_source)
   );
 
   // --------------------------------------------------------------------------
-  // RAM access
+  // Address select
   // --------------------------------------------------------------------------
-  logic                                    ram_enable;
-  logic                                    ram_write;
-  logic [CODE_ADDR_W-1:0]                  ram_addr;
-  logic [           31:0]                  ram_rdata;
+  logic [CODE_ADDR_W-1:0]                  gnt_addr;
 
   // Each lane's offered address is selected beside the ring, which then
   // picks one of thirteen.
@@ -77,25 +76,53 @@ module pa_trk_code
       end
     end
 
-    ram_addr = host_gnt ? host.addr : '0;
+    gnt_addr = host_win ? host.addr : '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (lane_win[l]) begin
-        ram_addr = ram_addr | offer_addr[l];
+        gnt_addr = gnt_addr | offer_addr[l];
       end
     end
   end
 
-  assign ram_enable = host_gnt || |lane_gnt;
-  assign ram_write  = host_gnt && host.write;
+  // --------------------------------------------------------------------------
+  // RAM access
+  // --------------------------------------------------------------------------
+  // The winner's address and write are registered, and the RAM is accessed
+  // in the cycle after the grant. Its read data then goes to the lanes and
+  // the host without a register, which keeps the latency at FETCH_LATENCY.
+  logic                   access_q;
+  logic                   write_q;
+  logic [CODE_ADDR_W-1:0] addr_q;
+  logic                   ram_enable;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_q <= 1'b0;
+      write_q  <= 1'b0;
+    end else begin
+      access_q <= host_gnt || |lane_gnt;
+      write_q  <= host_gnt && host.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    addr_q <= gnt_addr;
+  end
+
+  // An access granted just before a reset is dropped, so the RAM is never
+  // written while the block is in reset. The reset gates the enable alone
+  // and stays off the address path.
+  assign ram_enable = access_q && rst_n;
+
+  // The host holds wdata until its ack, so it is still valid here.
   pa_ram_sp #(
       .DEPTH(CODE_WORDS),
       .WIDTH(32)
   ) u_ram (
       .clk   (clk),
       .enable(ram_enable),
-      .write (ram_write),
-      .addr  (ram_addr),
+      .write (write_q),
+      .addr  (addr_q),
       .wdata (host.wdata),
       .rdata (ram_rdata)
   );
@@ -105,7 +132,6 @@ module pa_trk_code
   // --------------------------------------------------------------------------
   logic [NUM_LANES-1:0] lane_read_q;
   logic                 host_grant_q;
-  logic                 read_q;
   logic [ SOURCE_W-1:0] source_q;
   logic                 host_ack_q;
 
@@ -113,7 +139,6 @@ module pa_trk_code
     if (!rst_n) begin
       lane_read_q  <= '0;
       host_grant_q <= 1'b0;
-      read_q       <= 1'b0;
       source_q     <= '0;
       lane_rvalid  <= '0;
       rsource_q    <= '0;
@@ -123,7 +148,6 @@ module pa_trk_code
         lane_read_q[l] <= |lane_gnt[l];
       end
       host_grant_q <= host_gnt;
-      read_q       <= ram_enable && !ram_write;
       source_q     <= gnt_source;
       lane_rvalid  <= lane_read_q;
       rsource_q    <= source_q;
@@ -131,16 +155,10 @@ module pa_trk_code
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_q) begin
-      rdata_q <= ram_rdata;
-    end
-  end
-
   // The host request stays high through its ack, so it is kept out of the
   // ring until then.
   assign host_busy  = host_grant_q || host_ack_q;
   assign host.ack   = host_ack_q;
-  assign host.rdata = rdata_q;
+  assign host.rdata = ram_rdata;
 
 endmodule

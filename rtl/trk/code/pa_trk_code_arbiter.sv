@@ -20,6 +20,7 @@ module pa_trk_code_arbiter
     // Grants
     output logic [NUM_LANES-1:0][FETCH_SOURCES-1:0] lane_offer,
     output logic [NUM_LANES-1:0]                    lane_win,
+    output logic                                    host_win,
     output logic [NUM_LANES-1:0][FETCH_SOURCES-1:0] lane_gnt,
     output logic                                    host_gnt,
     output logic [ SOURCE_W-1:0]                    gnt_source
@@ -64,8 +65,7 @@ module pa_trk_code_arbiter
   logic [ RING-1:0] ring_winner;
   logic [ RING-1:0] ring_blocked;
 
-  // Nothing is granted in a reset cycle, whatever the state before it.
-  assign ring_req = rst_n ? {host_req && !host_busy, lane_any} : '0;
+  assign ring_req = {host_req && !host_busy, lane_any};
 
   always_comb begin
     ring_blocked = '0;
@@ -84,19 +84,23 @@ module pa_trk_code_arbiter
   // --------------------------------------------------------------------------
   // Grants
   // --------------------------------------------------------------------------
+  // Nothing is granted in a reset cycle, whatever the state before it. The
+  // reset gates the grants alone, and the address select and the source
+  // number take the ungated winners, to keep the reset off those paths.
   always_comb begin
     gnt_source = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_gnt[l] = ring_winner[l] ? offer[l] : '0;
+      lane_gnt[l] = (rst_n && ring_winner[l]) ? offer[l] : '0;
       for (int s = 0; s < FETCH_SOURCES; s++) begin
-        if (lane_gnt[l][s]) begin
+        if (ring_winner[l] && offer[l][s]) begin
           gnt_source = gnt_source | s[SOURCE_W-1:0];
         end
       end
     end
   end
 
-  assign host_gnt   = ring_winner[HOST];
+  assign host_gnt   = rst_n && ring_winner[HOST];
+  assign host_win   = ring_winner[HOST];
   assign lane_win   = ring_winner[NUM_LANES-1:0];
   assign lane_offer = offer;
 
