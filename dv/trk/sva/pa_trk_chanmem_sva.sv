@@ -5,8 +5,9 @@
 module pa_trk_chanmem_sva
   import pa_trk_pkg::*;
 #(
-    parameter  int GROUP      = 0,
-    localparam int ROW_ADDR_W = GROUP_CH_W + 1
+    parameter  int GROUP        = 0,
+    localparam int ROW_ADDR_W   = GROUP_CH_W + 1,
+    localparam int COMMIT_ROW_W = STAMP_W + $bits(pa_trk_words_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,12 +54,17 @@ module pa_trk_chanmem_sva
     input logic                           event_missed,
 
     // Memories and rows
-    input logic                            state_read,
-    input logic           [ROW_ADDR_W-1:0] state_read_addr,
-    input logic                            state_write,
-    input logic           [ROW_ADDR_W-1:0] state_write_addr,
-    input logic                            host_read,
-    input pa_trk_commit_t                  commit_rows     [GROUP_CHANNELS]
+    input logic                      state_read,
+    input logic [    ROW_ADDR_W-1:0] state_read_addr,
+    input logic                      state_write,
+    input logic [    ROW_ADDR_W-1:0] state_write_addr,
+    input logic                      host_read,
+    input logic                      commit_read,
+    input logic [    ROW_ADDR_W-1:0] commit_read_addr,
+    input logic                      commit_write,
+    input logic [    ROW_ADDR_W-1:0] commit_write_addr,
+    input logic [  COMMIT_ROW_W-1:0] commit_wdata,
+    input logic [GROUP_CHANNELS-1:0] commit_valid
 );
 
   localparam int ACK_LIMIT = 16;
@@ -93,16 +99,16 @@ module pa_trk_chanmem_sva
   // --------------------------------------------------------------------------
   logic [GROUP_LANES-1:0] write_row0;
   logic [GROUP_LANES-1:0] write_row1;
-  logic [GROUP_LANES-1:0] read_row0;
-  logic [GROUP_LANES-1:0] read_row1;
+  logic [GROUP_LANES-1:0] read_first;
+  logic [GROUP_LANES-1:0] read_last;
   logic [GROUP_LANES-1:0] load_cycle;
   logic                   read_window;
 
   for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_cycles
     assign write_row0[lane] = gap && write_back && gap_cycle == GAP_W'(GAP_WRITE + 2 * lane);
     assign write_row1[lane] = gap && write_back && gap_cycle == GAP_W'(GAP_WRITE + 2 * lane + 1);
-    assign read_row0[lane]  = gap && gap_cycle == GAP_W'(GAP_READ + 2 * lane);
-    assign read_row1[lane]  = gap && gap_cycle == GAP_W'(GAP_READ + 2 * lane + 1);
+    assign read_first[lane] = gap && gap_cycle == GAP_W'(GAP_READ + 2 * lane);
+    assign read_last[lane]  = gap && gap_cycle == GAP_W'(GAP_READ + 2 * lane + 1);
     assign load_cycle[lane] = gap && gap_cycle == GAP_W'(GAP_LOAD + 2 * lane);
   end
 
@@ -166,9 +172,10 @@ module pa_trk_chanmem_sva
       gap_cycle == GAP_W'(GAP_WRITE + 2 * write_at.lane + write_at.row))
   else $error("state written outside its lane's write-back cycle");
 
+  // Each lane reads row 1 first and row 0 last.
   a_state_read_cycle :
   assert property (state_read |-> gap && read_at.slot == load_slot &&
-      gap_cycle == GAP_W'(GAP_READ + 2 * read_at.lane + read_at.row))
+      gap_cycle == GAP_W'(GAP_READ + 2 * read_at.lane + !read_at.row))
   else $error("state read outside its lane's read cycle");
 
   a_state_writes_complete :
@@ -187,14 +194,15 @@ module pa_trk_chanmem_sva
   pa_trk_commit_t                       expected_commit[GROUP_CHANNELS];
 
   // Configuration, run and commit rows as they were in the lane's read
-  // cycles. A command in the load cycle itself is stamped with a later block.
+  // cycles, configuration row 1 in the first and the rest in the last. A
+  // command in the load cycle itself is stamped with a later block.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      if (read_row0[lane]) begin
-        read_cfg_row0 <= written_cfg[{lane[1:0], load_slot}][ROW_WORDS-1:0];
-      end
-      if (read_row1[lane]) begin
+      if (read_first[lane]) begin
         read_cfg_row1 <= written_cfg[{lane[1:0], load_slot}][CFG_WORDS-1:ROW_WORDS];
+      end
+      if (read_last[lane]) begin
+        read_cfg_row0 <= written_cfg[{lane[1:0], load_slot}][ROW_WORDS-1:0];
         read_run      <= expected_run[{lane[1:0], load_slot}];
         read_commit   <= expected_commit[{lane[1:0], load_slot}];
       end
@@ -226,8 +234,11 @@ module pa_trk_chanmem_sva
     assert property (load[lane] |-> load_cfg[lane] == unpack_cfg({read_cfg_row1, read_cfg_row0}))
     else $error("lane %0d loaded a configuration other than the one written", lane);
 
+    // The whole commit row, so that no load takes part of an older commit.
+    // Without a valid commit the row loads as zero.
     a_load_commands :
-    assert property (load[lane] |-> load_run[lane] == read_run && load_commit[lane] == read_commit)
+    assert property (load[lane] |-> load_run[lane] == read_run &&
+        load_commit[lane] == (read_commit.valid ? read_commit : '0))
     else $error("lane %0d loaded run or commit rows other than the commands gave", lane);
   end
 
@@ -257,35 +268,57 @@ module pa_trk_chanmem_sva
     end
   end
 
-  // The row and the command of the previous cycle are kept in flops, because
-  // $past on these rows gave false failures in Verilator.
-  for (genvar index = 0; index < GROUP_CHANNELS; index++) begin : g_commit
-    pa_trk_commit_t row;
-    pa_trk_commit_t previous_row;
-    pa_trk_commit_t committed_row;
-    logic           commit_command;
-    logic           row_command;
-    logic           committed;
-    logic           commanded;
+  // A COMMIT writes its stamp and words as one memory row in its own cycle,
+  // and nothing else writes that memory.
+  logic commit_command;
 
-    assign row            = commit_rows[index];
-    assign commit_command = cmd_valid && cmd == CMD_COMMIT && cmd_channel == GROUP_CH_W'(index);
-    assign row_command    = cmd_valid && cmd != CMD_STOP && cmd_channel == GROUP_CH_W'(index);
+  assign commit_command = cmd_valid && cmd == CMD_COMMIT;
+
+  a_commit_write_whole :
+  assert property (commit_command |-> commit_write &&
+      commit_write_addr == {1'b0, cmd_channel} && commit_wdata == {cmd_stamp, cmd_words})
+  else $error("commit of channel %0d not written whole in its cycle", cmd_channel);
+
+  a_commit_write_only_by_command :
+  assert property (commit_write |-> commit_command)
+  else $error("commit memory written without a COMMIT");
+
+  // The commit row is read in every lane's last read cycle and in no other.
+  logic [ROW_ADDR_W-1:0] last_read_addr;
+
+  always_comb begin
+    last_read_addr = '0;
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      if (read_last[lane]) begin
+        last_read_addr = {1'b0, lane[1:0], load_slot};
+      end
+    end
+  end
+
+  a_commit_read_cycle :
+  assert property (commit_read == |read_last)
+  else $error("commit memory read outside a last read cycle, or not read in one");
+
+  a_commit_read_addr :
+  assert property (commit_read |-> commit_read_addr == last_read_addr)
+  else $error("commit memory read at row %0d, not the loading channel's", commit_read_addr);
+
+  // The valid flag of the previous cycle is kept in flops, because $past on
+  // these rows gave false failures in Verilator.
+  for (genvar index = 0; index < GROUP_CHANNELS; index++) begin : g_commit
+    logic previous_valid;
+    logic was_started;
+    logic was_committed;
 
     always_ff @(posedge clk) begin
-      previous_row  <= row;
-      committed     <= commit_command;
-      commanded     <= row_command;
-      committed_row <= '{valid: 1'b1, stamp: cmd_stamp, words: cmd_words};
+      previous_valid <= commit_valid[index];
+      was_started    <= cmd_valid && cmd == CMD_START && cmd_channel == GROUP_CH_W'(index);
+      was_committed  <= cmd_valid && cmd == CMD_COMMIT && cmd_channel == GROUP_CH_W'(index);
     end
 
-    a_commit_whole :
-    assert property (committed |-> row == committed_row)
-    else $error("commit row %0d not written whole in one cycle", index);
-
-    a_commit_only_by_command :
-    assert property (row != previous_row |-> commanded)
-    else $error("commit row %0d changed without a command", index);
+    a_commit_valid :
+    assert property (commit_valid[index] == (was_committed || (previous_valid && !was_started)))
+    else $error("commit flag %0d changed without a command", index);
   end
 
   a_command_known :
@@ -466,5 +499,10 @@ bind pa_trk_chanmem pa_trk_chanmem_sva #(
     .state_write(swap_write_q),
     .state_write_addr(state_write_addr),
     .host_read(host_read),
-    .commit_rows(commit_q)
+    .commit_read(commit_read),
+    .commit_read_addr({1'b0, read_index}),
+    .commit_write(commit_write),
+    .commit_write_addr({1'b0, cfg.cmd_channel}),
+    .commit_wdata(commit_wdata),
+    .commit_valid(commit_valid_q)
 );

@@ -20,6 +20,7 @@ module pa_trk_chanmem
   localparam int WRITE_SOURCES = STATE_ROWS * GROUP_LANES;
   localparam int ROW_WORDS = CFG_WORDS / CFG_ROWS;
   localparam int WORD_SELECT_W = $clog2(ROW_WORDS);
+  localparam int COMMIT_ROW_W = STAMP_W + $bits(pa_trk_words_t);
 
   typedef logic [ROW_WORDS-1:0][31:0] cfg_words_t;
 
@@ -38,12 +39,14 @@ module pa_trk_chanmem
   // --------------------------------------------------------------------------
   // Swap windows
   // --------------------------------------------------------------------------
-  // Lane j writes back rows 0 and 1 in gap cycles GAP_WRITE + 2j and + 2j + 1
-  // and reads them in GAP_READ + 2j and + 2j + 1. Each access is decoded one
-  // cycle early, so the memory controls and the write data select come from
-  // flops. The groups run in step, and each resets its write select to its
-  // own value, which no write reads, so that synthesis cannot join the
-  // selects of all three groups into one net of their combined fan-out.
+  // Lane j writes back rows 0 and 1 in gap cycles GAP_WRITE + 2j and + 2j + 1.
+  // It reads row 1 in GAP_READ + 2j and row 0 in GAP_READ + 2j + 1, so the
+  // row held for the load is row 1, whose top bits the lane leaves unused.
+  // Each access is decoded one cycle early, so the memory controls and the
+  // write data select come from flops. The groups run in step, and each
+  // resets its write select to its own value, which no write reads, so that
+  // synthesis cannot join the selects of all three groups into one net of
+  // their combined fan-out.
   logic [         GAP_W-1:0] write_offset;
   logic [         GAP_W-1:0] read_offset;
   logic                      write_window;
@@ -55,7 +58,7 @@ module pa_trk_chanmem
   logic [        SLOT_W-1:0] swap_write_slot_q;
   logic                      swap_read_q;
   logic [    LANE_SEL_W-1:0] swap_read_lane_q;
-  logic                      swap_read_row_q;
+  logic                      swap_read_last_q;
   logic [        SLOT_W-1:0] swap_read_slot_q;
   logic [ WRITE_SOURCES-1:0] write_select_q;
   logic [   GROUP_LANES-1:0] load_q;
@@ -80,7 +83,7 @@ module pa_trk_chanmem
       swap_write_slot_q <= '0;
       swap_read_q       <= 1'b0;
       swap_read_lane_q  <= '0;
-      swap_read_row_q   <= 1'b0;
+      swap_read_last_q  <= 1'b0;
       swap_read_slot_q  <= '0;
       write_select_q    <= WRITE_SOURCES'(1) << GROUP;
       load_q            <= '0;
@@ -94,10 +97,10 @@ module pa_trk_chanmem
       swap_write_slot_q <= sched.wb_slot;
       swap_read_q       <= read_window;
       swap_read_lane_q  <= read_offset[LANE_SEL_W:1];
-      swap_read_row_q   <= read_offset[0];
+      swap_read_last_q  <= read_offset[0];
       swap_read_slot_q  <= sched.load_slot;
       load_q            <= '0;
-      if (swap_read_q && swap_read_row_q) begin
+      if (swap_read_q && swap_read_last_q) begin
         load_q[swap_read_lane_q] <= 1'b1;
       end
       load_index_q   <= read_index;
@@ -113,10 +116,11 @@ module pa_trk_chanmem
       // write side, eight cycles earlier, and are joined with them.
       lane_read_addr_q <= '0;
       if (read_window) begin
-        lane_read_addr_q <= {read_offset[LANE_SEL_W:1], sched.load_slot, read_offset[0]};
+        lane_read_addr_q <= {read_offset[LANE_SEL_W:1], sched.load_slot, !read_offset[0]};
       end
 
-      // One-hot channel of the next row 1 read, for the run and commit rows
+      // One-hot channel of the next last read, for the flag, run and commit
+      // rows
       load_select_q <= '0;
       if (read_window && read_offset[0]) begin
         load_select_q[read_index_ahead] <= 1'b1;
@@ -133,7 +137,7 @@ module pa_trk_chanmem
   logic [   STATE_ROW_W-1:0] state_wdata;
   logic [    ROW_ADDR_W-1:0] state_write_addr;
   logic [   STATE_ROW_W-1:0] state_rdata;
-  logic [   STATE_ROW_W-1:0] state_row0_q;
+  logic [   STATE_ROW_W-1:0] state_row1_q;
   logic [GROUP_CHANNELS-1:0] state_valid_q;
 
   for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_lane_state
@@ -168,10 +172,10 @@ module pa_trk_chanmem
       .wdata     (state_wdata)
   );
 
-  // Row 0 arrives in the cycle of the row 1 read and is needed in the next,
+  // Row 1 arrives in the cycle of the row 0 read and is needed in the next,
   // the load cycle, so the register samples the read data in every cycle.
   always_ff @(posedge clk) begin
-    state_row0_q <= state_rdata;
+    state_row1_q <= state_rdata;
   end
 
   // A channel's state is valid once both of its rows are written.
@@ -220,9 +224,14 @@ module pa_trk_chanmem
   // --------------------------------------------------------------------------
   // Commands
   // --------------------------------------------------------------------------
-  // A command rewrites its channel's run row or commit row whole in one cycle.
-  pa_trk_run_t    run_q   [GROUP_CHANNELS];
-  pa_trk_commit_t commit_q[GROUP_CHANNELS];
+  // A command rewrites its channel's run row whole in one cycle. The commit
+  // valid flags are flops, so that a START clears a commit without a memory
+  // write.
+  pa_trk_run_t                      run_q          [GROUP_CHANNELS];
+  logic        [GROUP_CHANNELS-1:0] commit_valid_q;
+  logic                             commit_write;
+
+  assign commit_write = cfg.cmd_valid && cfg.cmd == CMD_COMMIT;
 
   for (genvar channel = 0; channel < GROUP_CHANNELS; channel++) begin : g_command
     logic selected;
@@ -231,30 +240,53 @@ module pa_trk_chanmem
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        run_q[channel]    <= '0;
-        commit_q[channel] <= '0;
+        run_q[channel]          <= '0;
+        commit_valid_q[channel] <= 1'b0;
       end else if (selected) begin
         case (cfg.cmd)
           CMD_START: begin
             run_q[channel].start_gen   <= !run_q[channel].start_gen;
             run_q[channel].start_stamp <= cfg.cmd_stamp;
             run_q[channel].stop_valid  <= 1'b0;
-            commit_q[channel].valid    <= 1'b0;
+            commit_valid_q[channel]    <= 1'b0;
           end
           CMD_STOP: begin
             run_q[channel].stop_valid <= 1'b1;
             run_q[channel].stop_stamp <= cfg.cmd_stamp;
           end
-          CMD_COMMIT: begin
-            commit_q[channel].valid <= 1'b1;
-            commit_q[channel].stamp <= cfg.cmd_stamp;
-            commit_q[channel].words <= cfg.cmd_words;
-          end
-          default: ;
+          CMD_COMMIT: commit_valid_q[channel] <= 1'b1;
+          default:    ;
         endcase
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Commit memory
+  // --------------------------------------------------------------------------
+  // A commit's stamp and words are written as one row in one cycle and read
+  // as one row in one cycle, in the lane's last read, so a load never takes
+  // half of an old commit and half of a new one. Rows 16 to 31 are unused.
+  logic                    commit_read;
+  logic [COMMIT_ROW_W-1:0] commit_wdata;
+  logic [COMMIT_ROW_W-1:0] commit_rdata;
+
+  assign commit_read  = swap_read_q && swap_read_last_q;
+  assign commit_wdata = {cfg.cmd_stamp, cfg.cmd_words};
+
+  pa_ram_1r1w #(
+      .DEPTH    (2 * GROUP_CHANNELS),
+      .WIDTH    (COMMIT_ROW_W),
+      .FLOP_BITS(0)
+  ) u_commit (
+      .clk       (clk),
+      .read      (commit_read),
+      .read_addr ({1'b0, read_index}),
+      .rdata     (commit_rdata),
+      .write     (commit_write),
+      .write_addr({1'b0, cfg.cmd_channel}),
+      .wdata     (commit_wdata)
+  );
 
   // --------------------------------------------------------------------------
   // Configuration memory
@@ -262,20 +294,15 @@ module pa_trk_chanmem
   // Rows never written since reset read as zero. The written flag is sampled
   // with the read, so a row written in the cycle of its read still reads as
   // its old value.
-  typedef enum logic [2:0] {
-    HOST_IDLE        = 3'd0,
-    HOST_FIRST       = 3'd1,
-    HOST_SECOND_WAIT = 3'd2,
-    HOST_SECOND      = 3'd3,
-    HOST_ACK         = 3'd4
+  typedef enum logic [1:0] {
+    HOST_IDLE   = 2'd0,
+    HOST_SECOND = 2'd1,
+    HOST_ACK    = 2'd2
   } host_state_e;
 
   host_state_e                        host_state_q;
   host_state_e                        host_next;
-  logic                               host_ack_q;
-  logic                               host_free;
   logic                               host_read;
-  logic                               host_turn;
   logic                               host_write;
   logic                               host_row;
   logic        [      ROW_ADDR_W-1:0] host_addr;
@@ -286,13 +313,23 @@ module pa_trk_chanmem
   cfg_words_t                         cfg_row;
   logic        [2*GROUP_CHANNELS-1:0] cfg_written_q;
   logic                               cfg_read_written_q;
-  cfg_words_t                         cfg_row0_q;
-  cfg_words_t                         host_row_q;
+  cfg_words_t                         cfg_row1_q;
+  cfg_words_t                         merged_row;
+  pa_trk_cfg_t                        read_cfg;
 
   // The lanes read only in gap cycles GAP_READ to GAP_READ + 7, and a host
-  // row read waits for a cycle outside them. The lane address is zero outside
-  // that window, so the read address is an OR of the two.
-  assign host_free     = !swap_read_q;
+  // row read waits for a cycle outside them. A fetch reads row 1 and then
+  // row 0 in the next cycle, so it also waits until that cycle is free. The
+  // lane address is zero outside the window, so the read address is an OR
+  // of the two.
+  always_comb begin
+    case (host_state_q)
+      HOST_IDLE:   host_read = cfg.req && !swap_read_q && !(cfg.fetch && read_window);
+      HOST_SECOND: host_read = 1'b1;
+      default:     host_read = 1'b0;
+    endcase
+  end
+
   assign host_row      = host_state_q == HOST_IDLE && (cfg.fetch || cfg.word[CFG_WORD_W-1]);
   assign host_addr     = {cfg.channel, host_row};
   assign host_write    = host_state_q == HOST_ACK && cfg.write && !cfg.fetch;
@@ -300,20 +337,17 @@ module pa_trk_chanmem
   assign cfg_read_addr = lane_read_addr_q | (host_read ? host_addr : '0);
 
   always_comb begin
-    case (host_state_q)
-      HOST_IDLE, HOST_SECOND_WAIT: host_turn = 1'b1;
-      HOST_FIRST:                  host_turn = cfg.fetch;
-      default:                     host_turn = 1'b0;
-    endcase
-  end
-
-  assign host_read = host_free && cfg.req && host_turn;
-
-  always_comb begin
     cfg_row = '0;
     if (cfg_read_written_q) begin
       cfg_row = cfg_words_t'(cfg_rdata);
     end
+  end
+
+  // A word write merges the word into the row read in the cycle before and
+  // writes the row back in the acknowledge cycle.
+  always_comb begin
+    merged_row                              = cfg_row;
+    merged_row[cfg.word[WORD_SELECT_W-1:0]] = cfg.wdata;
   end
 
   pa_ram_1r1w #(
@@ -326,7 +360,7 @@ module pa_trk_chanmem
       .rdata     (cfg_rdata),
       .write     (host_write),
       .write_addr({cfg.channel, cfg.word[CFG_WORD_W-1]}),
-      .wdata     (CFG_ROW_W'(host_row_q))
+      .wdata     (CFG_ROW_W'(merged_row))
   );
 
   // The flag of each reader is looked up apart, so the lane window picks
@@ -349,47 +383,25 @@ module pa_trk_chanmem
     end
   end
 
-  // Row 0 of a lane's load and of a host fetch share one register. Both
-  // read row 0 last and take it in the next cycle, the load or the
-  // acknowledge, so the register samples the read row in every cycle.
+  // Row 1 of a lane's load and of a host fetch share one register. Both
+  // read row 1 first and row 0 in the next cycle and take both rows in the
+  // cycle after, the load or the acknowledge, so the register samples the
+  // read row in every cycle.
   always_ff @(posedge clk) begin
-    cfg_row0_q <= cfg_row;
+    cfg_row1_q <= cfg_row;
   end
 
   // --------------------------------------------------------------------------
   // Host accesses
   // --------------------------------------------------------------------------
-  // A word read takes one row read, a word write reads the row, merges the
-  // word and writes the row back in the acknowledge cycle, and a fetch reads
-  // row 1 and then row 0.
-  cfg_words_t        merged_row;
-  logic       [31:0] host_rdata_q;
-
-  always_comb begin
-    merged_row                              = cfg_row;
-    merged_row[cfg.word[WORD_SELECT_W-1:0]] = cfg.wdata;
-  end
-
+  // A word read or write takes one row read and is acknowledged in the next
+  // cycle, and a fetch takes two.
   always_comb begin
     host_next = host_state_q;
     case (host_state_q)
       HOST_IDLE: begin
         if (host_read) begin
-          host_next = HOST_FIRST;
-        end
-      end
-      HOST_FIRST: begin
-        if (!cfg.fetch) begin
-          host_next = HOST_ACK;
-        end else if (host_read) begin
-          host_next = HOST_SECOND;
-        end else begin
-          host_next = HOST_SECOND_WAIT;
-        end
-      end
-      HOST_SECOND_WAIT: begin
-        if (host_read) begin
-          host_next = HOST_SECOND;
+          host_next = cfg.fetch ? HOST_SECOND : HOST_ACK;
         end
       end
       HOST_SECOND: host_next = HOST_ACK;
@@ -400,65 +412,59 @@ module pa_trk_chanmem
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_state_q <= HOST_IDLE;
-      host_ack_q   <= 1'b0;
     end else begin
       host_state_q <= host_next;
-      host_ack_q   <= host_next == HOST_ACK;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (host_state_q == HOST_FIRST) begin
-      host_row_q   <= cfg.fetch ? cfg_row : merged_row;
-      host_rdata_q <= cfg_row[cfg.word[WORD_SELECT_W-1:0]];
-    end
-  end
-
-  assign cfg.ack   = host_ack_q;
-  assign cfg.rdata = host_rdata_q;
-  assign cfg.cfg   = unpack_cfg({host_row_q, cfg_row0_q});
+  assign read_cfg  = unpack_cfg({cfg_row1_q, cfg_row});
+  assign cfg.ack   = host_state_q == HOST_ACK;
+  assign cfg.rdata = cfg_row[cfg.word[WORD_SELECT_W-1:0]];
+  assign cfg.cfg   = read_cfg;
 
   // --------------------------------------------------------------------------
   // Loads
   // --------------------------------------------------------------------------
-  // The state-valid flag, run row and commit row are taken in the cycle of
-  // the row 1 read, one cycle before the load. A command in that cycle or in
-  // the load cycle is stamped with a block that this load does not apply.
-  // The rows are picked by the one-hot select, which is zero outside row 1
-  // reads, so the load fields are zero between loads.
+  // The state-valid flag, run row and commit flag are taken in the cycle of
+  // the last read, one cycle before the load, together with the commit row.
+  // A command in that cycle or in the load cycle is stamped with a block that
+  // this load does not apply. The flags and rows are picked by the one-hot
+  // select, which is zero outside last reads, so the load fields are zero
+  // between loads.
   logic                         selected_state_valid;
+  logic                         selected_commit_valid;
   pa_trk_run_t                  selected_run;
-  pa_trk_commit_t               selected_commit;
   logic                         load_state_valid_q;
+  logic                         load_commit_valid_q;
   pa_trk_run_t                  load_run_q;
-  pa_trk_commit_t               load_commit_q;
   logic           [STATE_W-1:0] load_state;
+  pa_trk_commit_t               load_commit;
 
   always_comb begin
-    selected_state_valid = |(load_select_q & state_valid_q);
-    selected_run         = '0;
-    selected_commit      = '0;
+    selected_state_valid  = |(load_select_q & state_valid_q);
+    selected_commit_valid = |(load_select_q & commit_valid_q);
+    selected_run          = '0;
     for (int channel = 0; channel < GROUP_CHANNELS; channel++) begin
       if (load_select_q[channel]) begin
-        selected_run    = selected_run | run_q[channel];
-        selected_commit = selected_commit | commit_q[channel];
+        selected_run = selected_run | run_q[channel];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      load_state_valid_q <= 1'b0;
-      load_run_q         <= '0;
-      load_commit_q      <= '0;
+      load_state_valid_q  <= 1'b0;
+      load_commit_valid_q <= 1'b0;
+      load_run_q          <= '0;
     end else begin
-      load_state_valid_q <= selected_state_valid;
-      load_run_q         <= selected_run;
-      load_commit_q      <= selected_commit;
+      load_state_valid_q  <= selected_state_valid;
+      load_commit_valid_q <= selected_commit_valid;
+      load_run_q          <= selected_run;
     end
   end
 
-  assign load_state = load_state_valid_q ? {state_rdata, state_row0_q} : '0;
+  assign load_state  = load_state_valid_q ? {state_row1_q, state_rdata} : '0;
+  assign load_commit = load_commit_valid_q ? {1'b1, commit_rdata} : '0;
 
   for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_load
     assign chans[lane].load             = load_q[lane];
@@ -466,9 +472,9 @@ module pa_trk_chanmem
     assign chans[lane].load_block       = sched.load_block;
     assign chans[lane].load_state_valid = load_state_valid_q;
     assign chans[lane].load_state       = load_state;
-    assign chans[lane].load_cfg         = unpack_cfg({cfg_row, cfg_row0_q});
+    assign chans[lane].load_cfg         = read_cfg;
     assign chans[lane].load_run         = load_run_q;
-    assign chans[lane].load_commit      = load_commit_q;
+    assign chans[lane].load_commit      = load_commit;
   end
 
 endmodule
