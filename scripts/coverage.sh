@@ -24,7 +24,8 @@ if grep -rn 'coverage_off' rtl/; then
 fi
 
 rm -rf "$OUT" && mkdir -p "$OUT/data"
-make -s --no-print-directory print-tests > "$OUT/tests"
+# The tracker's coverage is not measured yet, so its runs are left out.
+make -s --no-print-directory print-tests | grep -Ev '^trk(_[a-z]+)?:' > "$OUT/tests" || true
 test -s "$OUT/tests" || { echo "error: no tests are listed" >&2; exit 1; }
 
 # ---- Models ----
