@@ -175,7 +175,7 @@ test: $(TEST_STATUS)
 	test $$failed -eq 0
 
 # ---- Detection and implementation-loss trials ----
--include dv/targets.mk
+-include dv/targets.mk dv/trk/targets.mk
 
 # ---- Synthesis ----
 SYNTH_DIR := $(BUILD_DIR)/synth

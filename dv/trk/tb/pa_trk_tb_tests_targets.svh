@@ -7,10 +7,10 @@
 // ----------------------------------------------------------------------------
 // Every record that the host reads over APB, taken from the pins as the POP
 // completes, so a trial keeps exactly the words that the design gave.
-bit                      trial_capture = 0;
-bit              [31:0]  trial_head          [RECORD_WORDS];
-bit              [15:0]  trial_head_read;
-pa_trk_tb_record         trial_read          [$];
+bit                     trial_capture = 0;
+bit              [31:0] trial_head        [RECORD_WORDS];
+bit              [15:0] trial_head_read;
+pa_trk_tb_record        trial_read        [           $];
 
 always @(posedge clk) begin
   pa_trk_tb_record record;
@@ -51,11 +51,19 @@ function automatic int trial_open(string folder, string name, string mode);
 endfunction
 
 // Family table, code RAM words written since reset and channel configurations
-function automatic void trial_write_setup(int handle, pa_trk_tb_config configs[$],
-                                          int channels[$]);
+function automatic void trial_write_setup(int handle, pa_trk_tb_config configs[$], int channels[$]);
   for (int f = 0; f < NUM_FAMILIES; f++)
-  $fwrite(handle, "family %0d %08h %08h\n", f, scoreboard.families[f].word(0),
-          scoreboard.families[f].word(1));
+  $fwrite(
+      handle,
+      "family %0d %08h %08h\n",
+      f,
+      scoreboard.families[f].word(
+          0
+      ),
+      scoreboard.families[f].word(
+          1
+      )
+  );
   for (int w = 0; w < CODE_WORDS; w++) begin
     bit [31:0] word = '0;
     if (!scoreboard.code_written[w]) continue;
@@ -74,7 +82,8 @@ function automatic void trial_write_records(string folder);
   int handle = trial_open(folder, "records.txt", "w");
   if (handle == 0) return;
   foreach (trial_read[r]) begin
-    foreach (trial_read[r].words[w]) $fwrite(handle, "%s%08h", w == 0 ? "" : " ", trial_read[r].words[w]);
+    foreach (trial_read[r].words[w])
+    $fwrite(handle, "%s%08h", w == 0 ? "" : " ", trial_read[r].words[w]);
     $fwrite(handle, "\n");
   end
   $fclose(handle);
@@ -86,8 +95,12 @@ function automatic void trial_write_samples(string folder, int port, longint fir
   int handle = trial_open(folder, $sformatf("samples_%0d.f64", port), "wb");
   if (handle == 0) return;
   if (plant.analog_i[port].size() <= last)
-    pa_tb_log::error($sformatf("port %0d: %0d analog samples kept, the trial needs %0d", port,
-                               plant.analog_i[port].size(), last + 1));
+    pa_tb_log::error($sformatf(
+                     "port %0d: %0d analog samples kept, the trial needs %0d",
+                     port,
+                     plant.analog_i[port].size(),
+                     last + 1
+                     ));
   for (longint k = first; k <= last && k < plant.analog_i[port].size(); k++) begin
     bit [63:0] value_i = $realtobits(plant.analog_i[port][k]);
     bit [63:0] value_q = $realtobits(plant.analog_q[port][k]);
@@ -121,7 +134,6 @@ function automatic pa_trk_tb_kind_e trial_kind(string name);
   return SIGNAL_CA;
 endfunction
 
-
 // Channel numbers spread over every lane, then over the slots
 function automatic int trial_channel(int index);
   return NUM_SLOTS * (index % NUM_LANES) + index / NUM_LANES;
@@ -132,10 +144,9 @@ endfunction
 // true rates, for the loss and combining-gain targets
 // ----------------------------------------------------------------------------
 // verilog_format: off
-localparam real TRIAL_CN0      = 40.0;
-localparam real TRIAL_DOPPLER  = 5000.0;
-localparam int  TRIAL_CHANNELS_1MS  = 48;
-localparam int  TRIAL_CHANNELS_4MS  = 24;
+localparam real TRIAL_CN0           = 40.0;
+localparam real TRIAL_DOPPLER       = 5000.0;
+localparam int  TRIAL_CHANNELS      = 48;
 localparam int  TRIAL_INTERVALS_1MS = 10;
 localparam int  TRIAL_INTERVALS_4MS = 6;
 localparam int  TRIAL_STAGGER       = 331;
@@ -149,12 +160,12 @@ task automatic test_trial_snr();
   string           folder = trial_folder();
   string           signal_name;
   pa_trk_tb_kind_e kind;
-  pa_trk_tb_signal signals [$];
-  pa_trk_tb_signal firsts  [int];
-  pa_trk_tb_config configs [$];
-  int              channels[$];
+  pa_trk_tb_signal signals                        [$];
+  pa_trk_tb_signal firsts                         [int];
+  pa_trk_tb_config configs                        [$];
+  int              channels                       [$];
   int              intervals;
-  int              channel_count;
+  int              channel_count = TRIAL_CHANNELS;
   int              prns;
   longint          interval_length;
   longint          start;
@@ -167,21 +178,20 @@ task automatic test_trial_snr();
   end
   kind = trial_kind(signal_name);
   intervals = kind == SIGNAL_E1 ? TRIAL_INTERVALS_4MS : TRIAL_INTERVALS_1MS;
-  channel_count = kind == SIGNAL_E1 ? TRIAL_CHANNELS_4MS : TRIAL_CHANNELS_1MS;
   case (kind)
     SIGNAL_CA:  prns = TRIAL_PRNS_CA;
     SIGNAL_L5:  prns = TRIAL_PRNS_L5;
     SIGNAL_E5A: prns = TRIAL_PRNS_E5A;
     default:    prns = TRIAL_PRNS_E1;
   endcase
-  interval_length = kind == SIGNAL_E1 ? 4 * INTERVAL_1MS : INTERVAL_1MS;
+  interval_length   = kind == SIGNAL_E1 ? 4 * INTERVAL_1MS : INTERVAL_1MS;
 
   plant.keep_analog = 1;
   setup(longint'(intervals + 2) * interval_length * STROBE_CYCLES + 2_000_000);
   trial_capture = 1;
 
   // Half the channels on each port. Satellites of one PRN share its codes,
-  // so the E1 codes fit the code RAM.
+  // so that the E1 codes fit the code RAM.
   for (int c = 0; c < channel_count; c++) begin
     int              port = c % 2;
     real             doppler = TRIAL_DOPPLER * (2.0 * rng.uniform() - 1.0);
@@ -197,19 +207,21 @@ task automatic test_trial_snr();
     signals.push_back(signal);
   end
 
-  // Starts apart, so that satellites of one code on one port are at least
-  // four chips apart
+  // Starts apart, so that satellites of one code on one port lie at least
+  // four chips apart in code phase
   start = block_ahead(4 + channel_count);
   foreach (signals[c]) begin
-    int              shift = kind == SIGNAL_E1 ? 4 : 3;
-    int              spacing = kind == SIGNAL_E1 ? 'h1000 : 'h4000;
-    pa_trk_tb_config cfg = signals[c].channel_config(start + TRIAL_STAGGER * c, c, spacing, 1, shift,
-                                                     1);
+    int shift = kind == SIGNAL_E1 ? 4 : 3;
+    int spacing = kind == SIGNAL_E1 ? 'h1000 : 'h4000;
+    pa_trk_tb_config cfg = signals[c].channel_config(
+        start + TRIAL_STAGGER * c, c, spacing, 1, shift, 1
+    );
     track_config(trial_channel(c), signals[c], cfg, c);
     configs.push_back(cfg);
     channels.push_back(trial_channel(c));
   end
-  last = start + TRIAL_STAGGER * (channel_count - 1) + longint'(intervals) * (interval_length + 100);
+  last = start + TRIAL_STAGGER * (channel_count - 1);
+  last += longint'(intervals) * (interval_length + 100);
   wait_samples(last + 1);
   finish_records();
   trial_capture = 0;
@@ -221,14 +233,25 @@ task automatic test_trial_snr();
           intervals);
   $fwrite(handle, "samples.first %0d\nsamples.count %0d\n", start, last - start + 1);
   foreach (signals[c])
-  $fwrite(handle, "truth %0d %.17g %.17g %.17g\n", channels[c], signals[c].doppler,
-          signals[c].chip_rate, signals[c].carrier_phase);
+    $fwrite(
+        handle,
+        "truth %0d %.17g %.17g %.17g\n",
+        channels[c],
+        signals[c].doppler,
+        signals[c].chip_rate,
+        signals[c].carrier_phase
+    );
   trial_write_setup(handle, configs, channels);
   $fclose(handle);
   trial_write_records(folder);
   for (int port = 0; port < NUM_PORTS; port++) trial_write_samples(folder, port, start, last);
-  pa_tb_log::info($sformatf("trial_snr %s: %0d channels of %0d intervals, %0d records read",
-                            signal_name, channel_count, intervals, trial_read.size()));
+  pa_tb_log::info($sformatf(
+                  "trial_snr %s: %0d channels of %0d intervals, %0d records read",
+                  signal_name,
+                  channel_count,
+                  intervals,
+                  trial_read.size()
+                  ));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -236,7 +259,10 @@ endtask
 // Doppler ramp
 // ----------------------------------------------------------------------------
 // verilog_format: off
+localparam int  LOOP_CHANNELS    = 12;
+localparam int  LOOP_STAGGER     = 97;
 localparam real LOOP_CN0         = 40.0;
+localparam real LOOP_DOPPLER     = 4000.0;
 localparam real LOOP_SECONDS     = 0.050;
 localparam real LOOP_RAMP_ON     = 0.010;
 localparam real LOOP_RAMP_OFF    = 0.040;
@@ -259,39 +285,39 @@ localparam real TWO_PI           = 6.283185307179586;
 // phase at that interval's end. The code loop is carrier aided, with a
 // first-order correction from the early-late discriminator.
 class pa_trk_tb_loop;
-  pa_trk_tb_host   host;
-  pa_trk_tb_signal signal;
-  pa_trk_tb_config cfg;
-  int              channel;
-  real             carrier_hz;
-  real             chip_hz;
-  real             spacing;
-  real             ramp;
-  longint          start;
-  longint          cycles_at_start;
-  real             alpha;
-  real             beta;
-  real             gamma;
+  pa_trk_tb_host          host;
+  pa_trk_tb_signal        signal;
+  pa_trk_tb_config        cfg;
+  int                     channel;
+  real                    carrier_hz;
+  real                    chip_hz;
+  real                    spacing;
+  real                    ramp;
+  longint                 start;
+  longint                 cycles_at_start;
+  real                    alpha;
+  real                    beta;
+  real                    gamma;
 
   // ---- NCO bookkeeping ----
-  bit     [31:0]   plan_carr  [$];
-  bit     [31:0]   plan_rate  [$];
-  longint          theta_start;
-  longint          sample_start;
-  int              seq;
+  bit              [31:0] plan_carr       [$];
+  bit              [31:0] plan_rate       [$];
+  longint                 theta_start;
+  longint                 sample_start;
+  int                     seq;
 
   // ---- Carrier estimate ----
-  real             phase;
-  real             frequency;
-  real             rate;
-  real             reference;
+  real                    phase;
+  real                    frequency;
+  real                    rate;
+  real                    reference;
 
   // ---- Figures ----
-  longint          last_sample;
-  real             phase_errors[$];
-  real             code_errors [$];
-  real             plis        [$];
-  longint          ends        [$];
+  longint                 last_sample;
+  real                    phase_errors    [$];
+  real                    code_errors     [$];
+  real                    plis            [$];
+  longint                 ends            [$];
 
   function new(pa_trk_tb_host host, int channel, pa_trk_tb_signal signal, pa_trk_tb_config cfg);
     real omega;
@@ -325,7 +351,9 @@ class pa_trk_tb_loop;
 
   // Whole carrier cycles between the plant's phase and the NCO at the start
   function void note_start();
-    real difference = signal.satellite.angle_at(real'(start)) / TWO_PI - real'(cfg.carr_frac) / TWO_32;
+    real difference = signal.satellite.angle_at(
+        real'(start)
+    ) / TWO_PI - real'(cfg.carr_frac) / TWO_32;
     cycles_at_start = longint'($floor(difference + 0.5));
   endfunction
 
@@ -368,38 +396,40 @@ class pa_trk_tb_loop;
   endfunction
 
   task process(pa_trk_tb_record record);
-    int             tag = record.words[REC_HEAD][11:8];
-    longint         sample_end = longint'(record.words[REC_SAMPLE]);
-    longint         theta_end = longint'({record.words[REC_CARR_CYCLES], record.words[REC_CARR_FRAC]});
-    bit     [31:0]  fraction = record.words[REC_CODE_FRAC];
-    int             prompt = cfg.combine ? REC_COMBINED : REC_DATA;
-    real            value_i;
-    real            value_q;
-    real            discriminator;
-    real            early;
-    real            late;
-    real            code_error;
-    real            middle;
-    real            step;
-    real            residual;
-    real            truth;
-    longint         next_length;
-    longint         theta_next;
-    bit     [31:0]  fraction_next;
-    longint         length;
-    real            aiding;
-    real            chips;
-    real            target;
-    longint         carrier_word;
-    longint         code_rate;
+    int tag = record.words[REC_HEAD][11:8];
+    longint sample_end = longint'(record.words[REC_SAMPLE]);
+    longint theta_end = longint'({record.words[REC_CARR_CYCLES], record.words[REC_CARR_FRAC]});
+    bit [31:0] fraction = record.words[REC_CODE_FRAC];
+    int prompt = cfg.combine ? REC_COMBINED : REC_DATA;
+    real value_i;
+    real value_q;
+    real discriminator;
+    real early;
+    real late;
+    real code_offset;
+    real power;
+    real middle;
+    real step;
+    real residual;
+    real truth;
+    longint next_length;
+    longint theta_next;
+    bit [31:0] fraction_next;
+    longint length;
+    real aiding;
+    real chips;
+    real target;
+    longint carrier_word;
+    longint code_rate;
     pa_trk_tb_words words = new();
-    int             expected_tag = seq < 2 ? cfg.tag : seq % 16;
+    int expected_tag = seq < 2 ? cfg.tag : seq % 16;
 
     if (record.seq != seq)
-      pa_tb_log::error($sformatf("loop %0d: record seq %0d, expected %0d", channel, record.seq, seq));
+      pa_tb_log::error($sformatf("loop %0d: record seq %0d, expected %0d", channel, record.seq, seq
+                       ));
     if (tag != expected_tag)
-      pa_tb_log::error($sformatf("loop %0d seq %0d: TAG %0d, expected %0d", channel, seq, tag,
-                                 expected_tag));
+      pa_tb_log::error($sformatf(
+                       "loop %0d seq %0d: TAG %0d, expected %0d", channel, seq, tag, expected_tag));
 
     // Discriminators
     aligned(record.words[prompt+SUM_PROMPT], value_i, value_q);
@@ -407,19 +437,19 @@ class pa_trk_tb_loop;
     else if (value_i != 0.0) discriminator = $atan(value_q / value_i) / TWO_PI;
     else discriminator = 0.0;
     early = magnitude(record.words[prompt+SUM_EARLY]);
-    late  = magnitude(record.words[prompt+SUM_LATE]);
-    code_error = early + late > 0.0 ? (early - late) / (early + late) : 0.0;
-    code_error = cfg.boc ? code_error * (1.0 - 3.0 * spacing) / 3.0 : code_error * (1.0 - spacing);
+    late = magnitude(record.words[prompt+SUM_LATE]);
+    code_offset = early + late > 0.0 ? (early - late) / (early + late) : 0.0;
+    if (cfg.boc) code_offset = code_offset * (1.0 - 3.0 * spacing) / 3.0;
+    else code_offset = code_offset * (1.0 - spacing);
 
     // Figures against the plant
     truth = signal.satellite.angle_at(real'(sample_end)) / TWO_PI - real'(cycles_at_start);
     phase_errors.push_back(truth - real'(theta_end) / TWO_32);
-    truth = signal.satellite.phase_at(real'(sample_end)) - real'(record.words[REC_FLAGS][31:16]) *
-        cfg.code_len - real'(fraction) / TWO_32;
+    truth = signal.satellite.phase_at(real'(sample_end)) -
+        real'(record.words[REC_FLAGS][31:16]) * cfg.code_len - real'(fraction) / TWO_32;
     code_errors.push_back(truth);
-    plis.push_back(value_i * value_i + value_q * value_q > 0.0 ?
-                   (value_i * value_i - value_q * value_q) / (value_i * value_i + value_q * value_q) :
-                   0.0);
+    power = value_i * value_i + value_q * value_q;
+    plis.push_back(power > 0.0 ? (value_i * value_i - value_q * value_q) / power : 0.0);
     ends.push_back(sample_end);
     last_sample = sample_end;
 
@@ -435,24 +465,24 @@ class pa_trk_tb_loop;
     reference = middle;
 
     // Words of the interval after next
-    next_length   = interval_samples(fraction, plan_rate[1]);
-    theta_next    = theta_end + longint'($signed(plan_carr[1])) * next_length;
+    next_length = interval_samples(fraction, plan_rate[1]);
+    theta_next = theta_end + longint'($signed(plan_carr[1])) * next_length;
     fraction_next = 32'(longint'(fraction) + next_length * longint'(plan_rate[1]) -
                         ((longint'(cfg.n) * cfg.code_len) << 32));
-    step          = (real'(sample_end + next_length) + 0.5 * real'(next_length) - reference) / ADC_RATE;
-    aiding        = frequency + rate * step;
-    chips         = chip_hz * (1.0 + aiding / carrier_hz) + LOOP_DLL_GAIN * code_error;
-    code_rate     = longint'(chips / ADC_RATE * TWO_32);
-    length        = interval_samples(fraction_next, 32'(code_rate));
-    step          = (real'(sample_end + next_length + length) - reference) / ADC_RATE;
-    target        = phase + frequency * step + 0.5 * rate * step * step;
-    carrier_word  = longint'((target * TWO_32 - real'(theta_next)) / real'(length));
+    step = (real'(sample_end + next_length) + 0.5 * real'(next_length) - reference) / ADC_RATE;
+    aiding = frequency + rate * step;
+    chips = chip_hz * (1.0 + aiding / carrier_hz) + LOOP_DLL_GAIN * code_offset;
+    code_rate = longint'(chips / ADC_RATE * TWO_32);
+    length = interval_samples(fraction_next, 32'(code_rate));
+    step = (real'(sample_end + next_length + length) - reference) / ADC_RATE;
+    target = phase + frequency * step + 0.5 * rate * step * step;
+    carrier_word = longint'((target * TWO_32 - real'(theta_next)) / real'(length));
 
     words.carr_word = 32'(carrier_word);
     words.code_rate = 32'(code_rate);
-    words.n         = cfg.n;
-    words.shift     = cfg.shift;
-    words.tag       = (seq + 2) % 16;
+    words.n = cfg.n;
+    words.shift = cfg.shift;
+    words.tag = (seq + 2) % 16;
     host.commit_ok(channel, words);
 
     void'(plan_carr.pop_front());
@@ -485,29 +515,28 @@ function automatic void loop_ramp(pa_tb_satellite satellite, real hz_per_second,
 endfunction
 
 task automatic test_closed_loop();
-  string           folder;
-  pa_trk_tb_loop   loops   [$];
-  pa_trk_tb_loop   by_channel[NUM_CHANNELS];
-  pa_trk_tb_kind_e kinds   [4] = '{SIGNAL_CA, SIGNAL_E1, SIGNAL_L5, SIGNAL_E5A};
-  longint          start;
-  longint          ramp_on;
-  longint          ramp_off;
-  int              phase_of_ramp = 0;
-  int              next = 0;
-  bit              done = 0;
-  int              handle;
-  int              count = 12;
+  string folder;
+  pa_trk_tb_loop loops[$];
+  pa_trk_tb_loop by_channel[NUM_CHANNELS];
+  pa_trk_tb_kind_e kinds[4] = '{SIGNAL_CA, SIGNAL_E1, SIGNAL_L5, SIGNAL_E5A};
+  longint start;
+  longint ramp_on;
+  longint ramp_off;
+  int ramp_stage = 0;
+  int next = 0;
+  bit done = 0;
+  int handle;
   void'($value$plusargs("TRIAL_DIR=%s", folder));
   setup(longint'((LOOP_SECONDS + 0.004) * ADC_RATE) * STROBE_CYCLES + 2_000_000);
   trial_capture = 1;
 
   // Three channels of each signal, L1 and E1 on port 0, L5 and E5a on port 1
-  start = block_ahead(4 + count);
-  for (int index = 0; index < count; index++) begin
+  start = block_ahead(4 + LOOP_CHANNELS);
+  for (int index = 0; index < LOOP_CHANNELS; index++) begin
     pa_trk_tb_kind_e kind = kinds[index%4];
     int              port = kind == SIGNAL_L5 || kind == SIGNAL_E5A;
     int              prn = kind == SIGNAL_E5A ? index / 4 + 1 : index + 1;
-    real             doppler = 4000.0 * (2.0 * rng.uniform() - 1.0);
+    real             doppler = LOOP_DOPPLER * (2.0 * rng.uniform() - 1.0);
     real             sign = (index + index / 4) % 2 == 0 ? 1.0 : -1.0;
     int              spacing = kind == SIGNAL_CA ? 'h8000 : kind == SIGNAL_E1 ? 'h2000 : 'h4000;
     int              channel = trial_channel(index);
@@ -517,7 +546,8 @@ task automatic test_closed_loop();
     pa_trk_tb_loop   loop;
     int              symbol_epochs;
     load_signal(signal);
-    cfg = signal.channel_config(start + 97 * index, index, spacing, 1, kind == SIGNAL_E1 ? 4 : 3, 0);
+    cfg = signal.channel_config(start + LOOP_STAGGER * index, index, spacing, 1,
+                                kind == SIGNAL_E1 ? 4 : 3, 0);
 
     // Start errors of the NCOs: phase, frequency and a quarter of the spacing
     cfg.carr_word = cfg.carr_word - 32'(longint'(sign * LOOP_FREQ_START / ADC_RATE * TWO_32));
@@ -552,14 +582,14 @@ task automatic test_closed_loop();
         pa_tb_log::error($sformatf("record of channel %0d, which no loop runs", record.channel));
       else by_channel[record.channel].process(record);
     end
-    if (phase_of_ramp == 0 && samples.size() >= ramp_on) begin
+    if (ramp_stage == 0 && samples.size() >= ramp_on) begin
       foreach (loops[l])
       loop_ramp(loops[l].signal.satellite, loops[l].ramp, loops[l].chip_hz / loops[l].carrier_hz);
-      phase_of_ramp = 1;
+      ramp_stage = 1;
     end
-    if (phase_of_ramp == 1 && samples.size() >= ramp_off) begin
+    if (ramp_stage == 1 && samples.size() >= ramp_off) begin
       foreach (loops[l]) loop_ramp(loops[l].signal.satellite, 0.0, 0.0);
-      phase_of_ramp = 2;
+      ramp_stage = 2;
     end
     done = 1;
     foreach (loops[l])
@@ -585,10 +615,22 @@ task automatic test_closed_loop();
       pli += loop.plis[r] / loop.plis.size();
     end
     pa_tb_log::info($sformatf(
-                    "loop %0d %s port %0d ramp %.1f Hz/s: %0d records over %.1f ms, phase error at most %.1f deg, code error at most %.4f chip (spacing %.4f), PLI %.2f",
-                    loop.channel, loop.signal.kind.name(), loop.signal.port, loop.ramp,
-                    loop.phase_errors.size(), real'(loop.last_sample - loop.start) / ADC_RATE * 1e3,
-                    phase_max * 360.0, code_max, loop.spacing, pli));
+                    {
+                      "loop %0d %s port %0d ramp %.1f Hz/s, %0d records over %.1f ms, ",
+                      "phase error up to %.1f deg, code error up to %.4f chip, ",
+                      "spacing %.4f chip, PLI %.2f"
+                    },
+                    loop.channel,
+                    loop.signal.kind.name(),
+                    loop.signal.port,
+                    loop.ramp,
+                    loop.phase_errors.size(),
+                    real'(loop.last_sample - loop.start) / ADC_RATE * 1e3,
+                    phase_max * 360.0,
+                    code_max,
+                    loop.spacing,
+                    pli
+                    ));
     if (phase_max >= LOOP_PHASE_LIMIT || code_max >= loop.spacing)
       pa_tb_log::error($sformatf("loop %0d lost lock", loop.channel));
     if (handle != 0) begin
@@ -596,8 +638,16 @@ task automatic test_closed_loop();
               loop.signal.kind.name(), loop.signal.port, loop.start, loop.spacing, loop.ramp,
               loop.signal.doppler);
       foreach (loop.phase_errors[r])
-      $fwrite(handle, "record %0d %0d %0d %.6f %.6f %.4f\n", loop.channel, r, loop.ends[r],
-              loop.phase_errors[r], loop.code_errors[r], loop.plis[r]);
+      $fwrite(
+          handle,
+          "record %0d %0d %0d %.6f %.6f %.4f\n",
+          loop.channel,
+          r,
+          loop.ends[r],
+          loop.phase_errors[r],
+          loop.code_errors[r],
+          loop.plis[r]
+      );
     end
   end
   if (handle != 0) $fclose(handle);
