@@ -244,14 +244,12 @@ module pa_trk_ctrl
       index_q         <= '0;
       wdata_q         <= '0;
       pready_q        <= 1'b0;
-      prdata_q        <= '0;
       read_error_q    <= 1'b0;
       sample_count_q  <= 1'b0;
       state_refused_q <= 1'b0;
     end else begin
       request_q      <= capture || (request_q && !pready_q);
       pready_q       <= (capture && immediate) || (waiting && finish);
-      prdata_q       <= read_sample ? read_value : '0;
       read_error_q   <= read_sample && target_q == TARGET_NONE;
       sample_count_q <= read_sample && target_q == TARGET_SAMPLE_COUNT;
       if (capture) begin
@@ -262,6 +260,13 @@ module pa_trk_ctrl
         state_refused_q <= decode_target == TARGET_CHANNEL && apb.pwrite && !config_free;
       end
     end
+  end
+
+  // Read data has no reset, which keeps rst_n out of the read multiplexer.
+  // It loads zero in every cycle without a read, so it is known well before
+  // the first read after reset completes.
+  always_ff @(posedge clk) begin
+    prdata_q <= read_sample ? read_value : '0;
   end
 
   // SAMPLE_COUNT returns the counter of its completion cycle, the cycle that
@@ -471,7 +476,9 @@ module pa_trk_ctrl
   assign refusal_code = write_q ? write_error : ERR_ADDRESS;
 
   // ---- Record FIFO ----
-  assign head.pop     = write_done && target_q == TARGET_POP && head.head_valid;
+  // The pop leaves rst_n out to keep the reset off the window refill. A pop
+  // in the first cycle of reset is harmless because the FIFO resets in it.
+  assign head.pop     = pready_q && write_q && target_q == TARGET_POP && head.head_valid;
 
   always_comb begin
     head.lost_clear = '0;

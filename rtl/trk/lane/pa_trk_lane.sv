@@ -16,6 +16,18 @@ module pa_trk_lane
 );
 
   // --------------------------------------------------------------------------
+  // Local reset
+  // --------------------------------------------------------------------------
+  // The lane resets from its own registered copy of rst_n, one cycle late.
+  // This keeps the port's reset tree off the restore multiplexers, and the
+  // first load comes many cycles after reset.
+  logic lane_rst_n;
+
+  always_ff @(posedge clk) begin
+    lane_rst_n <= rst_n;
+  end
+
+  // --------------------------------------------------------------------------
   // Loaded state
   // --------------------------------------------------------------------------
   pa_trk_lane_fields_t restore;
@@ -78,7 +90,7 @@ module pa_trk_lane
 
   pa_trk_lane_ctrl u_ctrl (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (lane_rst_n),
       .proc             (sched.proc),
       .index            (sched.index),
       .block            (sched.block),
@@ -140,7 +152,7 @@ module pa_trk_lane
 
   pa_trk_lane_nco u_nco (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (lane_rst_n),
       .load           (chan.load),
       .restore        (restore.nco),
       .start          (start),
@@ -190,7 +202,7 @@ module pa_trk_lane
   for (genvar c = 0; c < NUM_COMPS; c++) begin : g_comp
     pa_trk_lane_comp u_comp (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (lane_rst_n),
         .load           (chan.load),
         .restore        (restore.comp[c]),
         .start          (start),
@@ -254,7 +266,7 @@ module pa_trk_lane
 
   pa_trk_lane_taps u_taps (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (lane_rst_n),
       .valid     (step),
       .last      (interval_end),
       .sample    (sample),
@@ -274,7 +286,7 @@ module pa_trk_lane
 
   pa_trk_lane_acc u_acc (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (lane_rst_n),
       .load      (chan.load),
       .restore   (restore.acc),
       .start     (start),
@@ -295,7 +307,7 @@ module pa_trk_lane
   // --------------------------------------------------------------------------
   pa_trk_lane_dump u_dump (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (lane_rst_n),
       .interval_end(interval_end),
       .channel     (channel),
       .sample      (sample_index),

@@ -93,10 +93,11 @@ module pa_trk_lane_ctrl
       load_block, load_commit_stamp
   ) && !stop_cmd && (start_cmd || was_live);
 
-  assign start = load && start_cmd;
-  assign commit_now  = load && commit_cmd &&
-      (start_cmd || restore_chstate == CH_ARMED || restore_fresh);
-  assign commit_pend = load && commit_cmd && !commit_now;
+  // The command outputs are read only in load cycles, so they leave load out
+  // to keep the strobe's fan-out off the wide restore multiplexers.
+  assign start = start_cmd;
+  assign commit_now = commit_cmd && (start_cmd || restore_chstate == CH_ARMED || restore_fresh);
+  assign commit_pend = commit_cmd && !commit_now;
 
   // --------------------------------------------------------------------------
   // Loaded configuration
