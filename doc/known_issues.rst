@@ -1,9 +1,9 @@
 ===========================
-Pasilla-ACQ known issues
+Pasilla known issues
 ===========================
 
-1 Open items
-============
+1 Pasilla-ACQ open items
+========================
 
 The items below are open in the design as it stands. Each is a missed or
 unmeasured target, a check that has not run, or a weakness found by a test, a
@@ -48,4 +48,61 @@ Item Subject                                    Status and reason
                                                 that waits for its window alone, with an entry free, is
                                                 checked only for starting at an interval boundary, and no
                                                 test makes one.
+==== ========================================== ============================================================
+
+2 Pasilla-TRK open items
+========================
+
+Pasilla-TRK is not released. Every unit is in RTL and runs at the top level,
+and the items below are open. None of them fails continuous integration. They
+are listed in the following table.
+
+==== ========================================== ============================================================
+Item Subject                                    Status and reason
+==== ========================================== ============================================================
+1    Layout (``make pnr``)                      Not run. The block synthesizes to 166,753 cells
+                                                (``make synth``), past the 40,000 cells up to which the
+                                                flow takes a block whole, so it will be laid out unit by
+                                                unit as ``doc/trk_layout.rst`` describes. No hold timing,
+                                                routed timing or equivalence of a routed netlist has been
+                                                checked.
+2    Coverage, proofs and gate-level runs       Not run for the tracker. ``make coverage`` measures the
+                                                acquisition engine alone, ``make formal`` proves none of
+                                                the tracker's invariants, which only bound checkers
+                                                assert, and ``make gl`` does not take the tracker.
+3    Combining gain figure                      The judged figure of ``make targets`` is the
+                                                double-precision correlator's gain at 40 dB-Hz plus the
+                                                difference between the design's gain and the correlator's
+                                                on the same samples. The design's gain from its records
+                                                alone has a spread of 0.3 to 0.4 dB at the trial size
+                                                (L5 2.43 dB, E5a 3.09 dB, E1 2.79 dB, limit 2.5 dB), and
+                                                a records-only figure with a spread below 0.1 dB would
+                                                need about 20 times more intervals.
+4    Closed-loop Doppler ramp                   The architecture gives no ramp rate. The closed-loop
+                                                trial ramps at 100 Hz/s at L1/E1 and 74.7 Hz/s at L5/E5a
+                                                from 10 ms to 40 ms. At 150 Hz/s one E1 channel reached a
+                                                phase error of 37 degrees against the 45-degree lock
+                                                criterion of the trial.
+5    Counter wraps                              No test runs the sample counter past 2^32 or a sequence
+                                                number past 2^16.
+6    Mutants T11 and T15                        Waived in ``dv/trk/mutants/waivers.tsv``: the first sets
+                                                the spare bits of the stored lane state and the second the
+                                                current code word of an armed channel, and neither reaches
+                                                a record or a port, but no proof of that has been run.
+7    Missed start of a stopped channel          A STOP accepted before a missed start is detected leaves
+                                                the channel IDLE with no MISSED interrupt, as section 5.3
+                                                of the specification states, but no test makes that case.
+8    Lane timing margin                         The worst path of the block runs in each lane from the
+                                                code fraction through the carry of the code NCO and the
+                                                interval end into the load of the words in force. It meets
+                                                the clock with +59.6 ps (ideal clocks) and +50.8 ps (layout
+                                                estimate), below the 150 ps that the design keeps in the
+                                                estimate elsewhere (``make synth``). Splitting the NCO
+                                                recurrences and taking the load strobe off the restore
+                                                multiplexers did not reach it. Computing the carry a cycle
+                                                ahead has not been tried.
+9    Run time of continuous integration         The tracker's tests, trials and mutants add about 25
+                                                minutes on two cores, so the whole run exceeds the aim of
+                                                half an hour. The closed-loop trial alone simulates
+                                                21 million cycles, because its target asks for 50 ms.
 ==== ========================================== ============================================================
