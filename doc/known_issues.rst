@@ -99,8 +99,12 @@ Item Subject                                    Status and reason
                                                 estimate), below the 150 ps that the design keeps in the
                                                 estimate elsewhere (``make synth``). Splitting the NCO
                                                 recurrences and taking the load strobe off the restore
-                                                multiplexers did not reach it. Computing the carry a cycle
-                                                ahead has not been tried.
+                                                multiplexers did not reach it. Holding the words in two
+                                                banks, so that the interval end flips one select bit,
+                                                moved the worst path to the chip advance into the code
+                                                generators at +37.0 ps (ideal) and +0.5 ps (estimate), so
+                                                it was not kept. Computing the carry a cycle ahead has not
+                                                been tried.
 9    Run time of continuous integration         The tracker's tests, trials and mutants add about 25
                                                 minutes on two cores, so the whole run exceeds the aim of
                                                 half an hour. The closed-loop trial alone simulates
