@@ -105,8 +105,9 @@ Item Subject                                    Status and reason
                                                 generators at +37.0 ps (ideal) and +0.5 ps (estimate), so
                                                 it was not kept. Computing the carry a cycle ahead has not
                                                 been tried.
-9    Run time of continuous integration         The tracker's tests, trials and mutants add about 25
-                                                minutes on two cores, so the whole run exceeds the aim of
-                                                half an hour. The closed-loop trial alone simulates
-                                                21 million cycles, because its target asks for 50 ms.
+9    Run time of continuous integration         The whole test command took 44 minutes on a machine with
+                                                eight cores, against 11 minutes before the tracker, so it
+                                                exceeds the aim of half an hour. The closed-loop trial
+                                                alone simulates 21 million cycles, because its target
+                                                asks for 50 ms, and the E1 trial 10 million.
 ==== ========================================== ============================================================

@@ -1,4 +1,14 @@
-# Pasilla-ACQ
+# Pasilla
+
+Pasilla is baseband IP for a dual-frequency (L1/E1 plus L5/E5a) GNSS receiver
+chip, written in SystemVerilog for ASAP7 with one 409.2 MHz clock. It holds
+two blocks, each usable alone with its own ports, registers and interrupt:
+the acquisition engine Pasilla-ACQ (`pa_top`) and the tracking correlator
+engine Pasilla-TRK (`pa_trk`). They share the RAM wrappers, the APB
+interface, package types and the testbench's RF plant and APB host, and no
+logic.
+
+## Pasilla-ACQ
 
 Pasilla-ACQ is a parallel code-phase and Doppler acquisition engine for a
 dual-frequency (L1/E1 plus L5/E5a) GNSS receiver. One pass searches 1,024
@@ -24,7 +34,7 @@ minor 0), as section 4 of the specification gives.
  APB4 <-------> pa_ctrl: registers, 4-entry job queue, sweep sequencer and sample schedule, abort, interrupt <---+
 ```
 
-## Features
+### Features
 
 - Blanking on |I|+|Q| with hold-off and a per-port blanked count, a 32-bit
   carrier NCO with table wipe-off, pre-sum by 1, 2, 4 or 8, a nearest-sample
@@ -60,47 +70,7 @@ optimum number of PCMFs" in section 3).
 The specification is [doc/interface.rst](doc/interface.rst), and the C
 register header is [sw/pa_regs.h](sw/pa_regs.h).
 
-## Layout
-
-| Folder | Contents |
-|---|---|
-| rtl/ | RTL, one module per file, file list `rtl/pa_rtl.f`, simulation models of the macros in `rtl/macros/` |
-| dv/ | top-level testbench `dv/tb/`, unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point model `dv/model/`, mutant table `dv/mutants/` |
-| formal/ | proof harnesses of the coherent RAM guard, the queues and the input index counter |
-| doc/ | specification, design review, test plan, coverage, layout, known issues |
-| syn/ | constraints and layout settings |
-| sw/ | register header |
-| scripts/ | coverage, formal, mutant and target scripts |
-| tools/ | the commands of synthesis, the router, the simulator and the equivalence checker (see [tools/README.rst](tools/README.rst)) |
-
-## Running
-
-The test command, which continuous integration runs, is
-
-```
-make lint && make -j"$(nproc)" test && make -j"$(nproc)" targets && make elab formal coverage mutants
-```
-
-It lints both builds with Verilator and slang, runs every unit and top-level
-test of `dv/tests.mk` and `dv/unit/*/tests.mk` with the simulator, runs the
-40 detection and implementation-loss trials, checks the elaborated design for
-latches, loops and undriven or multiply driven nets, runs the proofs, measures
-line and branch coverage and runs the 30 mutants of `dv/mutants/mutants.tsv`.
-Further targets are `synth`, `gl` and `pnr`, which need the ASAP7 platform
-of the layout flow and run outside continuous integration. `make gl` runs the
-gate-level test and the start from unknown values on the synthesized netlist
-of each build, in about two minutes with synthesis. The design is past the size at
-which the layout flow takes a whole block, so `make pnr` lays it out unit by
-unit (pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the
-flat-port wrappers in `syn/units/`, with the one config `syn/config.mk` and
-the one constraint file `syn/pa_top.sdc`, then signs off each unit at the slow
-and fast corners and proves its routed netlist equal to its RTL. The minimal
-build lays out again pa_frontend, pa_code and pa_ctrl, the units that take a
-build parameter, and [doc/layout.rst](doc/layout.rst) gives the port budgets
-and the results of every unit. The tools that each step uses
-are listed in [tools/README.rst](tools/README.rst).
-
-## Measured results
+### Measured results
 
 The results below were measured on release 1.0. Each names the make target
 that measured it, and the limits are the requirements'.
@@ -127,4 +97,121 @@ spends spare time on area. The layout runs unit by unit (see above), and
 [doc/layout.rst](doc/layout.rst) gives the slack of every unit at both
 corners.
 
-Open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
+
+## Pasilla-TRK
+
+Pasilla-TRK is a tracking correlator engine of 48 channels. Each channel
+tracks one signal on one of the two ADC ports (GPS L1 C/A, Galileo E1 B/C,
+GPS L5 I/Q, Galileo E5a I/Q or any signal built the same way), correlates it
+against a data and a pilot replica at early, prompt and late taps, and at the
+end of every interval combines the two components coherently into a record
+for the host's tracking loops. Twelve lanes each serve four channels, one
+sample a cycle, while the next block of 256 sample pairs fills.
+
+The block is not released. Every unit is in RTL and runs at the top level,
+and layout, coverage and proofs are still to come. The version field of the
+ID register reads 0.1.
+
+```
+ adc_valid, port 0, port 1 --> pa_trk_input: rate check, sample counter, block buffer 2 x 256 pairs, slot schedule
+                                    | one sample pair a cycle to every lane
+                                    v
+ pa_trk_chanmem x 3 <------> pa_trk_lane x 12 ------> pa_trk_comb ----------> pa_trk_record ------+
+ state, configuration and    NCOs, code generators,   scale, rotate,          record FIFO           |
+ commit memories per group   taps, 12 accumulators    sign, combine           128 x 512 bits        |
+        ^                          ^ code words and secondary chips                                 |
+        |                    pa_trk_code: code RAM 4,096 x 32, fetch arbiter                        |
+        |                          ^                                                                v
+ APB4 <-------------------> pa_trk_ctrl: registers, family table, commands, NCO staging, masks, interrupt
+```
+
+### Features
+
+- 48 channels on two 4-bit complex ports, any mix of signals, all running at
+  once, with a 32-bit carrier NCO and cycle count, a 32-bit code NCO and a
+  32-phase wipe-off table.
+- Two components a channel, each with its own spacing of up to half a chip,
+  a primary code from a programmable generator (two Fibonacci registers of
+  up to 14 stages from a table of eight families, with a short cycle for
+  GPS L5) or from the code RAM, a secondary code of up to 128 chips and the
+  sine-phased BOC(1,1) subcarrier.
+- Six 30-bit saturating complex sums a channel, sized for 2,621,440
+  full-scale samples, and intervals of 1 to 32 primary epochs.
+- Scaling with rounding and symmetric saturation, exact rotation of the data
+  sums by a multiple of 90 degrees, and coherent data and pilot combining by
+  the sign of their prompt product, into a 16-word record with a timestamp.
+- A 128-record FIFO with a head window, a threshold interrupt and a lost mask.
+- Commands stamped with the filling block, so that the records depend only on
+  the samples, the commands and the sample counter at each command, and NCO
+  commits that apply whole at interval starts.
+
+The specification is [doc/trk_interface.rst](doc/trk_interface.rst), and the
+C register header is [sw/pa_trk_regs.h](sw/pa_trk_regs.h).
+
+### Measured results
+
+The results below were measured on the current design. Each names the make
+target that measured it, and the limits are the specification's.
+
+| Item | Measured | Limit | Target |
+|---|---|---|---|
+| Records against the transaction-level model | every record of every top-level test and trial equal, bit for bit | every record | `make test`, `make targets` |
+| Record latency with nominal strobes and an empty FIFO, worst of all top-level tests | 2,250 cycles | 3,000 cycles | `make test` |
+| Samples lost or used twice | none, asserted in every test | none | `make test` |
+| Implementation loss of the prompt SNR at 40 dB-Hz against the NumPy correlator, NCOs at the true rates | C/A data 0.15 dB; L5 data 0.06, pilot 0.22, combined 0.15 dB; E5a data 0.09, pilot -0.01, combined 0.05 dB; E1 data 0.05, pilot 0.10, combined 0.16 dB | 0.5 dB | `make targets` |
+| Combining gain of the combined over the pilot prompt SNR at 40 dB-Hz | L5 2.78 dB and E5a 2.65 dB with 1 ms intervals, E1 2.95 dB with 4 ms (figure built as known issue 3 of the tracker describes) | 2.5 dB | `make targets` |
+| Closed loop through a Doppler ramp | 12 channels, C/A and E1 on port 0, L5 and E5a on port 1, in lock for 51 to 52 ms, carrier phase error at most 20.8 degrees, code error within the spacing | at least 8 channels on both ports, 50 ms | `make targets` |
+| Standard-cell area | 23,103 µm² | 25,000 µm² | `make synth` |
+| SRAM macros | 284,928 bits | 327,680 bits | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +59.6 ps, estimate +50.8 ps | 0 ps | `make synth` |
+| Unit tests of the lane and the combiner against models of their own | 19 and 10 runs pass | all | `make test` |
+| Mutants of `dv/trk/mutants/mutants.tsv` | 25 killed, 3 proved equivalent, 2 waived, of 30 | at most 2 waived | `make mutants` |
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | acquisition RTL by unit, tracker RTL in `rtl/trk/`, shared package, interfaces and RAM wrappers, file lists `rtl/pa_rtl.f` and `rtl/pa_trk.f`, simulation models of the macros in `rtl/macros/` |
+| dv/ | acquisition testbench `dv/tb/` (with the shared plant and APB host), unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point models `dv/model/`, mutant table `dv/mutants/`; tracker testbench, unit testbenches, checkers and mutant table in `dv/trk/` |
+| formal/ | proof harnesses of the coherent RAM guard, the queues and the input index counter |
+| doc/ | specifications, design review, test plans, coverage, layout, known issues |
+| syn/ | constraints and layout settings |
+| sw/ | register headers |
+| scripts/ | coverage, formal, mutant and target scripts |
+| tools/ | the commands of synthesis, the router, the simulator and the equivalence checker (see [tools/README.rst](tools/README.rst)) |
+
+## Running
+
+The test command, which continuous integration runs, is
+
+```
+make lint && make -j"$(nproc)" test && make -j"$(nproc)" targets && make elab formal coverage mutants
+```
+
+It lints both builds of the acquisition engine and the tracker with Verilator
+and slang, and runs every unit and top-level test of `dv/tests.mk`,
+`dv/unit/*/tests.mk`, `dv/trk/tests.mk` and `dv/trk/unit/*/tests.mk` with the
+simulator. It runs the 40 detection and implementation-loss trials of the
+acquisition engine and the tracker's loss, combining-gain and closed-loop
+trials, checks both elaborated designs for latches, loops and undriven or
+multiply driven nets, runs the acquisition engine's proofs, measures its line
+and branch coverage and runs the mutants of `dv/mutants/mutants.tsv` and
+`dv/trk/mutants/mutants.tsv`. Further targets are `synth`, `gl` and `pnr`,
+which need the ASAP7 platform of the layout flow and run outside continuous
+integration. `make synth` synthesizes both blocks. `make gl` runs the
+gate-level test and the start from unknown values on the synthesized netlist
+of each build of the acquisition engine, in about two minutes with synthesis.
+The acquisition engine is past the size at which the layout flow takes a
+whole block, so `make pnr` lays it out unit by unit (pa_frontend, pa_code,
+pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the flat-port wrappers in
+`syn/units/`, with the one config `syn/config.mk` and the one constraint file
+`syn/pa_top.sdc`, then signs off each unit at the slow and fast corners and
+proves its routed netlist equal to its RTL. The minimal build lays out again
+pa_frontend, pa_code and pa_ctrl, the units that take a build parameter, and
+[doc/layout.rst](doc/layout.rst) gives the port budgets and the results of
+every unit. The tracker has not been laid out, and
+[doc/trk_layout.rst](doc/trk_layout.rst) gives its synthesis results and the
+partition it will be laid out by. The tools that each step uses are listed in
+[tools/README.rst](tools/README.rst).
+
+Open items of both blocks are listed in [doc/known_issues.rst](doc/known_issues.rst).
