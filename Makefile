@@ -183,7 +183,7 @@ SYNTH_DIR := $(BUILD_DIR)/synth
 synth: $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/area_split.rpt) $(SYNTH_DIR)/trk/area_split.rpt
 	@$(foreach build,$(BUILDS) trk, \
 	  echo "synth: $(build)"; \
-	  cat $(SYNTH_DIR)/$(build)/area_split.rpt $(SYNTH_DIR)/$(build)/wns.rpt;)
+	  cat $(SYNTH_DIR)/$(build)/area_split.rpt $(SYNTH_DIR)/$(build)/results.rpt $(SYNTH_DIR)/$(build)/wns.rpt;)
 
 # The tracker has one build, synthesized from its own file list.
 $(SYNTH_DIR)/trk/area_split.rpt: FORCE
