@@ -313,17 +313,26 @@ package pa_pkg;
   localparam int SPLIT_W      = 32;
   localparam int SPLIT_HALF_W = SPLIT_W / 2;
 
+  // The sum with its carry out, which the tracker's NCOs need.
+  function automatic logic [SPLIT_W:0] split_add_carry(input logic [SPLIT_W-1:0] a,
+                                                       input logic [SPLIT_W-1:0] b,
+                                                       input logic carry_in);
+    logic [SPLIT_HALF_W:0] low;
+    logic [SPLIT_HALF_W:0] high;
+    logic [SPLIT_HALF_W:0] high_carried;
+    low = (SPLIT_HALF_W + 1)'(a[SPLIT_HALF_W-1:0]) + (SPLIT_HALF_W + 1)'(b[SPLIT_HALF_W-1:0]) +
+        (SPLIT_HALF_W + 1)'(carry_in);
+    high = (SPLIT_HALF_W + 1)'(a[SPLIT_W-1:SPLIT_HALF_W]) +
+        (SPLIT_HALF_W + 1)'(b[SPLIT_W-1:SPLIT_HALF_W]);
+    high_carried = (SPLIT_HALF_W + 1)'(a[SPLIT_W-1:SPLIT_HALF_W]) +
+        (SPLIT_HALF_W + 1)'(b[SPLIT_W-1:SPLIT_HALF_W]) + (SPLIT_HALF_W + 1)'(1);
+    return {low[SPLIT_HALF_W] ? high_carried : high, low[SPLIT_HALF_W-1:0]};
+  endfunction
+
   function automatic logic [SPLIT_W-1:0] split_add(input logic [SPLIT_W-1:0] a,
                                                    input logic [SPLIT_W-1:0] b,
                                                    input logic carry_in);
-    logic [  SPLIT_HALF_W:0] low;
-    logic [SPLIT_HALF_W-1:0] high;
-    logic [SPLIT_HALF_W-1:0] high_carried;
-    low = (SPLIT_HALF_W + 1)'(a[SPLIT_HALF_W-1:0]) + (SPLIT_HALF_W + 1)'(b[SPLIT_HALF_W-1:0]) +
-        (SPLIT_HALF_W + 1)'(carry_in);
-    high = a[SPLIT_W-1:SPLIT_HALF_W] + b[SPLIT_W-1:SPLIT_HALF_W];
-    high_carried = a[SPLIT_W-1:SPLIT_HALF_W] + b[SPLIT_W-1:SPLIT_HALF_W] + SPLIT_HALF_W'(1);
-    return {low[SPLIT_HALF_W] ? high_carried : high, low[SPLIT_HALF_W-1:0]};
+    return SPLIT_W'(split_add_carry(a, b, carry_in));
   endfunction
 
 endpackage

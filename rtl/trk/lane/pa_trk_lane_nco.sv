@@ -104,8 +104,8 @@ module pa_trk_lane_nco
   logic           epoch_wrap;
   logic           ending;
 
-  assign code_sum   = add_carry(code_frac_q, words_q.code_rate);
-  assign carr_sum   = add_carry(carr_frac_q, words_q.carr_word);
+  assign code_sum   = pa_pkg::split_add_carry(code_frac_q, words_q.code_rate, 1'b0);
+  assign carr_sum   = pa_pkg::split_add_carry(carr_frac_q, words_q.carr_word, 1'b0);
   assign chip_adv   = step && code_sum[NCO_W];
   assign prime_step = prime_ready && !step && !prime_wait_q && prime_q != PRIME_W'(PRIME_STEPS);
   assign epoch_wrap = chip_adv && prompt_last_q;

@@ -112,20 +112,6 @@ package pa_trk_lane_pkg;
   // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
-  // Sum and carry of a 32-bit add with carry-select halves
-  function automatic logic [NCO_W:0] add_carry(input logic [NCO_W-1:0] a,
-                                               input logic [NCO_W-1:0] b);
-    localparam int HALF_W = NCO_W / 2;
-    logic [HALF_W:0] low;
-    logic [HALF_W:0] high;
-    logic [HALF_W:0] high_carried;
-    low = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(b[HALF_W-1:0]);
-    high = (HALF_W + 1)'(a[NCO_W-1:HALF_W]) + (HALF_W + 1)'(b[NCO_W-1:HALF_W]);
-    high_carried = (HALF_W + 1)'(a[NCO_W-1:HALF_W]) + (HALF_W + 1)'(b[NCO_W-1:HALF_W]) +
-        (HALF_W + 1)'(1);
-    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
-  endfunction
-
   // Count stepped by -1, 0 or +1. Both halves are incremented and
   // decremented from the register in parallel, and the low half's end
   // values pick the upper half, so no carry runs the full width.
