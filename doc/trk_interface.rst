@@ -506,8 +506,8 @@ The global register fields are given in the following table.
 Register     Bits    Field
 ============ ======= ===================================================================
 ID           31:16   0x5054
-ID           15:12   Version major, 0
-ID           11:8    Version minor, 1
+ID           15:12   Version major, 1
+ID           11:8    Version minor, 0
 ID           7:0     Channels, 48
 START        5:0     CHANNEL to start
 STOP         5:0     CHANNEL to stop

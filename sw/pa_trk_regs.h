@@ -77,8 +77,8 @@
 #define PA_TRK_ID_CHANNELS_SHIFT     0
 #define PA_TRK_ID_CHANNELS_MASK      0x000000FFu
 #define PA_TRK_ID_MAGIC              0x5054u
-#define PA_TRK_ID_VERSION_MAJOR      0u
-#define PA_TRK_ID_VERSION_MINOR      1u
+#define PA_TRK_ID_VERSION_MAJOR      1u
+#define PA_TRK_ID_VERSION_MINOR      0u
 
 /* ---- START, STOP and COMMIT ---- */
 #define PA_TRK_CMD_CHANNEL_SHIFT     0

@@ -11,6 +11,9 @@ package pa_trk_tb_pkg;
   localparam int FAMILY_L5 = 1;
   localparam int FAMILY_E5A = 2;
 
+  // ID of release 1.0 with 48 channels
+  localparam bit [31:0] EXPECTED_ID = 32'h5054_1030;
+
   // ---- Shared with the acquisition testbench ----
   `include "pa_tb_util.svh"
   `include "pa_tb_codes.svh"

@@ -366,7 +366,7 @@ class pa_trk_tb_scoreboard;
     bit [31:0] expected;
     bit [31:0] known = '1;
     if (address == REG_ID) begin
-      expected = {ID_MAGIC, ID_VERSION_MAJOR, ID_VERSION_MINOR, 8'(NUM_CHANNELS)};
+      expected = EXPECTED_ID;
     end else if (address == REG_START || address == REG_STOP || address == REG_COMMIT ||
                  address == REG_POP) begin
       expected = '0;

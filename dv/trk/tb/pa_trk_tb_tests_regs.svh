@@ -119,7 +119,7 @@ task automatic test_regs();
 
   // Identity and reset values, every one checked by the scoreboard
   host.read_ok(REG_ID, value);
-  if (value != 32'h5054_0130) pa_tb_log::error($sformatf("ID reads %h", value));
+  if (value != EXPECTED_ID) pa_tb_log::error($sformatf("ID reads %h", value));
   host.read_ok(REG_ID + 1, value);
   host.read_ok(REG_ID + 3, value);
   for (bit [ADDR_W-1:0] address = 0; address <= REG_ERROR; address += 4)

@@ -330,8 +330,8 @@ package pa_trk_pkg;
   localparam int CFG_COMP_SPACING = 3;
 
   localparam logic [15:0] ID_MAGIC = 16'h5054;
-  localparam logic [3:0] ID_VERSION_MAJOR = 4'd0;
-  localparam logic [3:0] ID_VERSION_MINOR = 4'd1;
+  localparam logic [3:0] ID_VERSION_MAJOR = 4'd1;
+  localparam logic [3:0] ID_VERSION_MINOR = 4'd0;
 
   // --------------------------------------------------------------------------
   // Interrupt sources and error codes
