@@ -18,6 +18,10 @@ module tb_trk_lane;
   localparam int RESET_CYCLES = 8;
   localparam int DRAIN_CYCLES = 200;
 
+  // The wraps test starts 42 blocks before the sample counter wraps
+  localparam int WRAP_BLOCKS = 42;
+  localparam int WRAP_FIRST_BLOCK = (1 << BLOCK_W) - WRAP_BLOCKS;
+
   localparam int FAMILY_CA = 0;
   localparam int FAMILY_L5 = 1;
   localparam int FAMILY_E5A = 2;
@@ -153,6 +157,7 @@ module tb_trk_lane;
   pa_trk_family_t                     families          [ NUM_FAMILIES];
 
   // Schedule
+  int                                 first_block;
   int                                 cycle;
   int                                 next_block;
   int                                 filling;
@@ -204,6 +209,16 @@ module tb_trk_lane;
   int                                 saturated_dumps;
   int                                 events_checked;
   int                                 latest_rise;
+  int                                 last_seq          [    NUM_SLOTS];
+  int                                 seq_wraps;
+  int                                 late_dumps;
+
+  // SEQ of the stored state
+  bit                                 seq_probe_on;
+  logic             [    STATE_W-1:0] probe_rows        [            $];
+  int                                 probe_seqs        [            $];
+  int                                 seq_field;
+  int                                 seq_poke          [    NUM_SLOTS];
 
   // ==========================================================================
   // Helpers
@@ -222,7 +237,7 @@ module tb_trk_lane;
     extra = 0;
     if (idle_percent > 0 && random_range(1, 100) <= idle_percent)
       extra = random_range(1, idle_most);
-    if (block == 0) begin_cycles[block] = FIRST_BEGIN + extra;
+    if (block == first_block) begin_cycles[block] = FIRST_BEGIN + extra;
     else begin_cycles[block] = begin_cycle(block - 1) + BLOCK_CYCLES + extra;
     return begin_cycles[block];
   endfunction
@@ -234,7 +249,7 @@ module tb_trk_lane;
   endfunction
 
   function automatic int filling_at(input int at_cycle);
-    int block = 0;
+    int block = first_block;
     while (full_cycle(block) < at_cycle) block++;
     return block;
   endfunction
@@ -409,7 +424,7 @@ module tb_trk_lane;
     planned_command_t command;
     int               first;
     int               last;
-    first = (stamp == 0) ? 0 : full_cycle(stamp - 1) + 1;
+    first = (stamp == first_block) ? 0 : full_cycle(stamp - 1) + 1;
     last  = full_cycle(stamp);
     if (last <= cycle || (where == AT_FIRST && first <= cycle)) begin
       $fatal(1, "scenario: the window of block %0d has passed", stamp);
@@ -471,6 +486,7 @@ module tb_trk_lane;
           commit_rows[slot]          = '0;
           host_state[slot]           = CH_ARMED;
           host_commit_stamp[slot]    = -100;
+          last_seq[slot]             = -1;
         end
       end
       CMD_STOP: begin
@@ -703,7 +719,7 @@ module tb_trk_lane;
   task automatic reset_design();
     rst_n                 = 1'b0;
     cycle                 = -1;
-    filling               = 0;
+    filling               = first_block;
     phase                 = '{default: 0};
     upcoming              = '{default: 0};
     sched.count           = '0;
@@ -746,13 +762,13 @@ module tb_trk_lane;
           proc: 1'b0,
           slot: 0,
           index: 0,
-          block: 0,
+          block: first_block,
           gap: 1'b1,
           gap_cycle: cursor_cycle,
           write_back: 1'b0,
           wb_slot: 0,
           load_slot: 0,
-          load_block: 0,
+          load_block: first_block,
           done: 1'b0,
           done_block: 0
       };
@@ -839,6 +855,7 @@ module tb_trk_lane;
       if (phase.gap_cycle == wb_cycle + 1) begin
         state_rows[slot][STATE_W-1:STATE_ROW_W] = chan.state[STATE_W-1:STATE_ROW_W];
         state_written[slot] = 1'b1;
+        if (seq_probe_on) probe_state(slot);
       end
     end
   end
@@ -860,6 +877,55 @@ module tb_trk_lane;
     if (host_state[slot] == CH_ARMED && expected_missed[slot]) host_state[slot] = CH_MISSED;
     expected_started[slot] = 1'b0;
     expected_missed[slot]  = 1'b0;
+  endfunction
+
+  // SEQ of a stored state row. The wraps test finds its place as the one
+  // field that equals the model's SEQ in every row written by a running
+  // channel, then rewrites it in the row and the model alike.
+  function automatic void probe_state(input int slot);
+    if (models[slot].state != MODEL_RUNNING) return;
+    if (seq_field < 0) begin
+      probe_rows.push_back(state_rows[slot]);
+      probe_seqs.push_back(models[slot].seq);
+    end else if (seq_poke[slot] >= 0) begin
+      state_rows[slot][seq_field+:SEQ_W] = SEQ_W'(seq_poke[slot]);
+      models[slot].seq = seq_poke[slot];
+      $display("cycle %0d: SEQ of channel %0d set to 0x%04h in block %0d", cycle, channel_of(slot),
+               seq_poke[slot], phase.block);
+      seq_poke[slot] = -1;
+    end
+  endfunction
+
+  function automatic void find_seq_field();
+    int found [$];
+    bit values[int];
+    bit match;
+    foreach (probe_seqs[i]) values[probe_seqs[i]] = 1'b1;
+    if (values.num() < 3) begin
+      $error("SEQ probe: only %0d values of SEQ in %0d state rows", values.num(),
+             probe_rows.size());
+      errors++;
+      return;
+    end
+    for (int p = 0; p <= STATE_W - SEQ_W; p++) begin
+      match = 1'b1;
+      foreach (probe_rows[i]) begin
+        if (probe_rows[i][p+:SEQ_W] !== SEQ_W'(probe_seqs[i])) begin
+          match = 1'b0;
+          break;
+        end
+      end
+      if (match) found.push_back(p);
+    end
+    if (found.size() != 1) begin
+      $error("SEQ probe: %0d fields of the state match SEQ in %0d rows", found.size(),
+             probe_rows.size());
+      errors++;
+      return;
+    end
+    seq_field = found[0];
+    $display("SEQ is bit %0d up of the state, from %0d rows with %0d values", seq_field,
+             probe_rows.size(), values.num());
   endfunction
 
   // Code RAM: requests held until granted, answered FETCH_LATENCY cycles
@@ -935,6 +1001,9 @@ module tb_trk_lane;
     entry = expected[slot].pop_front();
     want  = entry.dump;
     dumps_checked++;
+    if (last_seq[slot] == (1 << SEQ_W) - 1 && want.seq == '0) seq_wraps++;
+    last_seq[slot] = int'(want.seq);
+    if (entry.block >= (1 << BLOCK_W)) late_dumps++;
     if (verbose) begin
       $display(
           "cycle %0d: dump of channel %0d, block %0d, SEQ %0d, TAG %0d, sample %0d, EPOCH %0d%s",
@@ -1536,6 +1605,56 @@ module tb_trk_lane;
     return int'(samples / longint'(BLOCK_PAIRS)) + 4;
   endfunction
 
+  // ---- Counter wraps ----
+  // The schedule starts at block 2^24 - 42, so that the sample counter
+  // wraps after block B + 41. Slots 0 to 2 run exact-rate channels whose
+  // intervals end on the last sample of block B + 41 (SAMPLE 0), on the
+  // first sample of block B + 42 and inside it. Once SEQ is found in the
+  // state, it is set to 0xFFFE or 0xFFFF. Commits stamped before the wrap
+  // apply after it, slot 2 is stopped in the first block after the wrap and
+  // restarted, and slot 3 misses a start whose lead is exactly 2^31 and then
+  // starts on a sample after the wrap from a START stamped before it.
+  function automatic int step_wraps(input int step);
+    pa_trk_cfg_t cfg;
+    int          base;
+    base = first_block;
+    if (step == 0) begin
+      seq_probe_on = 1'b1;
+      plan_start(0, base, AT_RANDOM, exact_cfg(0, 256 * (base + 2)));
+      plan_start(1, base, AT_RANDOM, exact_cfg(1, 256 * (base + 2) + 1));
+      plan_start(2, base, AT_RANDOM, exact_cfg(2, 256 * (base + 2) + 128));
+
+      // Slot 3 across the wrap
+      cfg              = exact_cfg(3, 0);
+      cfg.start_sample = 32'(256 * (base + 38)) + RATE_LIMIT;
+      plan_start(3, base + 36, AT_RANDOM, cfg);
+      cfg              = exact_cfg(3, 0);
+      cfg.code_rate    = random_rate(400, 499);
+      cfg.code_frac    = $urandom();
+      cfg.start_sample = 32'(256 * (base + WRAP_BLOCKS) + 17);
+      plan_start(3, base + 39, AT_RANDOM, cfg);
+      return 30;
+    end
+
+    if (step == 1) begin
+      find_seq_field();
+      seq_poke[0] = 'hFFFE;
+      seq_poke[1] = 'hFFFF;
+      seq_poke[2] = 'hFFFE;
+
+      // Commits due after the wrap
+      plan_commit(0, base + WRAP_BLOCKS - 1, AT_LAST, random_words(1));
+      plan_commit(1, base + WRAP_BLOCKS - 2, AT_RANDOM, random_words(2));
+
+      // Slot 2 stopped and restarted after the wrap
+      plan_stop(2, base + WRAP_BLOCKS, AT_FIRST);
+      plan_start(2, base + WRAP_BLOCKS + 4, AT_RANDOM, exact_cfg(
+                 2, 256 * (base + WRAP_BLOCKS + 6) + 255));
+      return 30;
+    end
+    return 0;
+  endfunction
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -1554,6 +1673,7 @@ module tb_trk_lane;
       "mixed":      return step_mixed(step);
       "random":     return step_random(step, 40);
       "saturation": return step_saturation(step);
+      "wraps":      return step_wraps(step);
       default: begin
         if (step == 0) begin
           $error("unknown test %s", test_name);
@@ -1577,6 +1697,7 @@ module tb_trk_lane;
     verbose = $test$plusargs("VERBOSE");
     if (!$value$plusargs("LANE=%d", lane_index)) lane_index = random_range(0, NUM_LANES - 1);
     lane_in_group_setup();
+    first_block     = (test_name == "wraps") ? WRAP_FIRST_BLOCK : 0;
 
     errors          = 0;
     refused         = 0;
@@ -1587,12 +1708,16 @@ module tb_trk_lane;
     saturated_dumps = 0;
     events_checked  = 0;
     latest_rise     = -1;
+    seq_wraps       = 0;
+    late_dumps      = 0;
+    seq_probe_on    = 1'b0;
+    seq_field       = -1;
     dump_open       = 1'b0;
     gap_done        = 1'b0;
     in_block        = 1'b0;
     cursor_slot     = 0;
     cursor_cycle    = 0;
-    next_block      = 0;
+    next_block      = first_block;
     sample_mode     = SAMPLES_RANDOM;
     grant_mode      = DELAY_RANDOM;
     take_mode       = DELAY_RANDOM;
@@ -1612,6 +1737,8 @@ module tb_trk_lane;
       host_commit_stamp[s] = -100;
       expected_started[s]  = 1'b0;
       expected_missed[s]   = 1'b0;
+      last_seq[s]          = -1;
+      seq_poke[s]          = -1;
     end
     foreach (request_since[s]) request_since[s] = -1;
     load_families();
@@ -1663,8 +1790,21 @@ module tb_trk_lane;
     $display("%0d dumps checked (%0d saturated), %0d events, %0d commands accepted, %0d refused",
              dumps_checked, saturated_dumps, events_checked, accepted, refused);
     $display("%0d fetches, longest grant wait %0d cycles, %0d blocks, %0d cycles", grants,
-             longest_grant, next_block, cycle);
+             longest_grant, next_block - first_block, cycle);
     if (latest_rise >= 0) $display("latest dump in gap cycle %0d", latest_rise);
+    if (test_name == "wraps") begin
+      $display("%0d SEQ wraps, %0d dumps after the sample counter wrapped", seq_wraps, late_dumps);
+      if (seq_wraps == 0 || late_dumps == 0) begin
+        $error("no dump crossed a wrap");
+        errors++;
+      end
+      foreach (seq_poke[s]) begin
+        if (seq_poke[s] >= 0) begin
+          $error("SEQ of channel %0d was never set", channel_of(s));
+          errors++;
+        end
+      end
+    end
     if (test_name == "saturation" && saturated_dumps == 0) begin
       $error("no dump saturated");
       errors++;

@@ -24,3 +24,5 @@ TESTS += trk_lane:random:16:default
 TESTS += trk_lane:random:17:default
 TESTS += trk_lane:random:18:default
 TESTS += trk_lane:saturation:19:default
+TESTS += trk_lane:wraps:20:default
+TESTS += trk_lane:wraps:22:default
