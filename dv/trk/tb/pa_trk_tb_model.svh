@@ -748,7 +748,6 @@ class pa_trk_tb_model;
       status = change_status(life.stop_stamp + 1, cycle);
       if (status < 2) set[CH_STOPPING] = 1;
       if (status > 0) set[CH_IDLE] = 1;
-      if (life.missed && status > 0) set[CH_MISSED] = 1;
       return set;
     end
     if (life.missed) begin

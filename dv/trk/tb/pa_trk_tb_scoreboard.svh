@@ -448,7 +448,7 @@ class pa_trk_tb_scoreboard;
     foreach (model.lives[c, l]) begin
       pa_trk_tb_life life = model.lives[c][l];
       longint        full;
-      if (!life.missed) continue;
+      if (!life.missed || life.stopped) continue;
       full = samples.full_cycle(life.stamp + 1);
       if (full < 0) continue;
       if (full + model.settle < first && full > missed_clear_cycle + 2) return 1;
