@@ -11,3 +11,4 @@ TESTS += $(foreach test,$(TRK_TESTS),trk:$(test):1:default)
 TESTS += $(foreach test,smoke regs mixed48 stamps commit_gaps fifo_full rate reset \
            random_traffic,trk:$(test):2:default)
 TESTS += trk:random_traffic:3:default
+TESTS += trk:stop_missed:1:default trk:stop_missed:2:default

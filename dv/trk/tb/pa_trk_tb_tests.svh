@@ -179,6 +179,7 @@ task automatic run_test(input string name);
     "saturation":     test_saturation();
     "acc_saturation": test_acc_saturation();
     "random_traffic": test_random_traffic();
+    "stop_missed":    test_stop_missed();
     "trial_snr":      test_trial_snr();
     "closed_loop":    test_closed_loop();
     default:          pa_tb_log::error($sformatf("unknown test %s", name));
@@ -190,3 +191,4 @@ endtask
 `include "pa_trk_tb_tests_signals.svh"
 `include "pa_trk_tb_tests_timing.svh"
 `include "pa_trk_tb_tests_targets.svh"
+`include "pa_trk_tb_tests_stops.svh"
