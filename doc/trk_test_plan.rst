@@ -101,7 +101,11 @@ first after, on channels of every slot (TR-3)
 All 48 channels ending an interval in one block              ``mixed48``
 Record FIFO full with the host popping                       ``fifo_full``
 STOP, START refused while STOPPING, START when IDLE          ``stop_start``
-Twelve memory-coded channels started together (TR-4)        ``memory_start``
+STOP accepted before a missed start is detected: STOPPING,   ``stop_missed``
+then IDLE, no MISSED state or interrupt
+Sample index past 2^32 and SEQ past 2^16 in a lane, with     ``trk_lane:wraps``
+starts, STOPs and commits stamped around the wrap
+Twelve memory-coded channels started together (TR-4)         ``memory_start``
 Every component starting a word and an epoch in one cycle,   ``fetch_burst``
 with code RAM writes (TR-6)
 C/A with N = 32 at -10 kHz, from START and a commit (TR-5)   ``long_interval``
@@ -128,7 +132,10 @@ simulates about 50,000 cycles a second with its checkers bound.
 
 The following are not covered by any test:
 
-* the sample counter wrapping past 2^32 and a sequence number past 2^16;
+* the sample counter wrapping past 2^32 and a sequence number past 2^16 at
+  the top level. ``trk_lane:wraps`` runs one lane across both wraps, with its
+  schedule started 42 blocks before the wrap and SEQ written near 2^16 into
+  the stored state;
 * line, branch and cover-point coverage of the tracker, which ``make
   coverage`` does not yet measure;
 * proofs of the invariants of section 2;
