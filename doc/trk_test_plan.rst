@@ -60,7 +60,8 @@ The following checks run in every top-level test:
 ============
 
 The invariants of the architecture are asserted in the bound checkers, as the
-following table gives. None of them is yet proved with SymbiYosys.
+following table gives. Those also proved with SymbiYosys are listed in
+section 2.1.
 
 ============================================================ ===========================
 Invariant                                                    Checker
@@ -76,6 +77,52 @@ Records leave the FIFO in order, count equals writes less    ``pa_trk_record_sva
 pops, no write when full
 APB wait states, one state per channel, command stamps       ``pa_trk_ctrl_sva``
 ============================================================ ===========================
+
+2.1 Proofs
+----------
+
+The proofs below run with ``make formal``, which passes only when each
+proof ends in PASS.
+
+============== ============================================ ========================== ========= ========================== ====== ===============
+Proof          Property                                     Size                       Depth     Engine                     Result Target
+============== ============================================ ========================== ========= ========================== ====== ===============
+pa_trk_code    A grant goes only to a requesting source or  12 lanes of 4 sources and  unbounded k-induction of depth 2,    pass   ``make formal``
+               the host, and at most one is granted a cycle the host, as built                   smtbmc with bitwuzla
+pa_trk_code    A source is granted within 48 cycles of its  As above                   unbounded k-induction of depth 2,    pass   ``make formal``
+               request plus one for each host grant                                              smtbmc with bitwuzla
+               meanwhile, and within 64 cycles
+pa_trk_code    A host access is acknowledged within 63      As above                   unbounded k-induction of depth 2,    pass   ``make formal``
+               cycles of its request                                                             smtbmc with bitwuzla
+pa_trk_record  A record is dropped only when it finds the   128 records, RAM macro     unbounded k-induction of depth 4,    pass   ``make formal``
+               FIFO full without a pop, and each drop sets  kept at one entry                    smtbmc with bitwuzla
+               its channel's LOST bit and the overflow flag
+pa_trk_record  Records leave in arrival order, each shown   As above                   unbounded k-induction of depth 4,    pass   ``make formal``
+               whole in the head window once every record                                        smtbmc with bitwuzla
+               before it has been popped
+pa_trk_record  COUNT equals accepted records less pops, and As above                   unbounded k-induction of depth 4,    pass   ``make formal``
+               while it is above zero the head is missing                                        smtbmc with bitwuzla
+               for at most three cycles in a row
+============== ============================================ ========================== ========= ========================== ====== ===============
+
+The code proof follows one source, chosen freely by the solver, with counters
+of its wait and of the host grants meanwhile. The record proof follows one
+record chosen the same way, with a shadow count of the records ahead of it.
+The proofs assume only the contracts of the interfaces: a source holds its
+request until the grant, the host holds its access until the acknowledge,
+records come at most once in four cycles, and the host pops only a shown
+head. The arbiter bounds hold at any request rate, so the rate limits of the
+architecture are not assumed. The controller raises PREADY of a code RAM
+access in the cycle after the acknowledge, so the host bound keeps PREADY low
+for at most 64 cycles. That step was read from the controller's RTL and is
+not proved, and the controller's checker asserts the 64-cycle limit in every
+test.
+
+The record proof replaces the record RAM macro with a model that stores the
+two rows of one entry, chosen freely at the start, and returns free data for
+every other row. Any content of the real macro is one behaviour of that
+model, so the proof holds for the macro too, and it covers the second-half
+buffer, a pop in an arrival cycle and a full FIFO at the full depth of 128.
 
 3 Corner cases
 ==============
@@ -138,5 +185,5 @@ The following are not covered by any test:
   the stored state;
 * line, branch and cover-point coverage of the tracker, which ``make
   coverage`` does not yet measure;
-* proofs of the invariants of section 2;
+* proofs of the invariants of section 2 that section 2.1 does not list;
 * the gate-level and layout runs of the tracker.
