@@ -27,7 +27,7 @@ module pa_trk_code_formal
   localparam int WAIT_W = 8;
   localparam int RANK_W = 5;
 
-  pa_trk_fetch_if    fetches[NUM_LANES] ();
+  pa_trk_fetch_if fetches[NUM_LANES] ();
   pa_trk_hostcode_if host ();
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -49,7 +49,7 @@ module pa_trk_code_formal
 
   logic [NUM_LANES-1:0][FETCH_SOURCES-1:0] lane_gnt;
   logic                                    host_gnt;
-  logic [                             RANK_W+1:0] grants;
+  logic [   RANK_W+1:0]                    grants;
 
   assign lane_gnt = u_code.lane_gnt;
   assign host_gnt = u_code.host_gnt;
@@ -176,10 +176,10 @@ module pa_trk_code_formal
     return first * RING - first * (first + 1) / 2 + second - first - 1;
   endfunction
 
-  logic [RING-1:0][RING-1:0] precedes;
-  logic [RANK_W-1:0]         lanes_above_tracked;
-  logic [RANK_W-1:0]         lanes_above_host;
-  logic                      host_above_tracked;
+  logic [  RING-1:0][RING-1:0] precedes;
+  logic [RANK_W-1:0]           lanes_above_tracked;
+  logic [RANK_W-1:0]           lanes_above_host;
+  logic                        host_above_tracked;
 
   always_comb begin
     for (int i = 0; i < RING; i++) begin
@@ -205,7 +205,7 @@ module pa_trk_code_formal
 
   // Sources of the tracked lane that can be granted before the tracked one
   logic [FETCH_SOURCES-1:0] mask;
-  logic [RANK_W-1:0]        sources_ahead;
+  logic [       RANK_W-1:0] sources_ahead;
 
   always_comb begin
     mask          = u_code.u_arbiter.source_mask_q[tracked_lane_q];
@@ -246,7 +246,8 @@ module pa_trk_code_formal
       end
       if (!tracked_req) assert (lane_wait_q == '0 && host_grants_q == '0);
       if (!host_req) assert (host_wait_q == '0);
-      if (host_req && !u_code.host_busy) assert (int'(host_wait_q) + int'(lanes_above_host) <= NUM_LANES);
+      if (host_req && !u_code.host_busy)
+        assert (int'(host_wait_q) + int'(lanes_above_host) <= NUM_LANES);
       if (u_code.host_grant_q) assert (host_req && host_wait_q <= WAIT_W'(NUM_LANES + 1));
       if (u_code.host_ack_q) assert (host_req && host_wait_q <= WAIT_W'(NUM_LANES + 2));
       assert (!(u_code.host_grant_q && u_code.host_ack_q));

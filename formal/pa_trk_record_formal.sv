@@ -30,7 +30,7 @@ module pa_trk_record_formal
   typedef logic [ROW_W-1:0] row_t;
   typedef row_t [1:0] rows_t;
 
-  pa_trk_rec_if  records ();
+  pa_trk_rec_if records ();
   pa_trk_head_if head ();
 
   assign records.valid   = record_valid;
@@ -114,10 +114,10 @@ module pa_trk_record_formal
   // --------------------------------------------------------------------------
   // One accepted record, chosen freely among those that land in the entry
   // that the macro model keeps, is followed until it is popped.
-  logic [    ENTRY_W-1:0] watch;
-  logic                   tracked_q;
-  logic [REC_COUNT_W-1:0] ahead_q;
-  rows_t                  tracked_data_q;
+  logic  [    ENTRY_W-1:0] watch;
+  logic                    tracked_q;
+  logic  [REC_COUNT_W-1:0] ahead_q;
+  rows_t                   tracked_data_q;
 
   assign watch = u_fifo.u_ram.g_macros.g_row[0].g_slice[0].g_wide.u_macro.watch_q;
 
@@ -220,7 +220,8 @@ module pa_trk_record_formal
         assert (ahead_q < level_q);
         assert (tracked_ptr[ENTRY_W-1:0] == watch);
         assert (macro_row[0] == tracked_data_q[0]);
-        if (!(second_pending && second_ptr == tracked_ptr)) assert (macro_row[1] == tracked_data_q[1]);
+        if (!(second_pending && second_ptr == tracked_ptr))
+          assert (macro_row[1] == tracked_data_q[1]);
         if (second_held && second_ptr == tracked_ptr) assert (u_fifo.second_q == tracked_data_q[1]);
       end
 

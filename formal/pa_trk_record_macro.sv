@@ -15,7 +15,7 @@ module fakeram7_256x256 (
 );
 
   logic [  6:0] watch_q;
-  logic [255:0] row_q      [2];
+  logic [255:0] row_q       [2];
   logic         read_q;
   logic         read_half_q;
   logic [255:0] free_data;
