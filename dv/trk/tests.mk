@@ -12,3 +12,5 @@ TESTS += $(foreach test,smoke regs mixed48 stamps commit_gaps fifo_full rate res
            random_traffic,trk:$(test):2:default)
 TESTS += trk:random_traffic:3:default
 TESTS += trk:stop_missed:1:default trk:stop_missed:2:default
+TESTS += trk:late_tap_start:1:default trk:late_tap_start:2:default
+TESTS += trk:fetch_burst48:1:default trk:fetch_burst48:2:default

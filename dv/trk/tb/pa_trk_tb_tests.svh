@@ -180,6 +180,8 @@ task automatic run_test(input string name);
     "acc_saturation": test_acc_saturation();
     "random_traffic": test_random_traffic();
     "stop_missed":    test_stop_missed();
+    "late_tap_start": test_late_tap_start();
+    "fetch_burst48":  test_fetch_burst48();
     "trial_snr":      test_trial_snr();
     "closed_loop":    test_closed_loop();
     default:          pa_tb_log::error($sformatf("unknown test %s", name));
@@ -192,3 +194,4 @@ endtask
 `include "pa_trk_tb_tests_timing.svh"
 `include "pa_trk_tb_tests_targets.svh"
 `include "pa_trk_tb_tests_stops.svh"
+`include "pa_trk_tb_tests_fetch.svh"
