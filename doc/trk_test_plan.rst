@@ -153,8 +153,12 @@ then IDLE, no MISSED state or interrupt
 Sample index past 2^32 and SEQ past 2^16 in a lane, with     ``trk_lane:wraps``
 starts, STOPs and commits stamped around the wrap
 Twelve memory-coded channels started together (TR-4)         ``memory_start``
+Twelve memory-coded channels in slot 0 started together with ``late_tap_start``
+the late tap before S (TR-4)
 Every component starting a word and an epoch in one cycle,   ``fetch_burst``
 with code RAM writes (TR-6)
+A word and a secondary chip asked by every component in one  ``fetch_burst48``
+cycle, 48 requests a slot (TR-6)
 C/A with N = 32 at -10 kHz, from START and a commit (TR-5)   ``long_interval``
 Sums driven into saturation (TR-5)                           ``acc_saturation``, ``trk_lane:saturation``
 Full-scale negative sums at every rotation (TR-6)            ``trk_comb:negative``, ``saturation``
