@@ -80,9 +80,10 @@ Item   Failing case                                  Severity  Fix              
 =====  ============================================  ========  ==============================================  ==========================
 TR-1   The pending update of 78 bits spans two       High      A commit is written as one row of 84 bits in    commit_gaps (commits aimed
        64-bit configuration rows. Lanes read the               one cycle and read as one row in one cycle.     at every cycle of every
-       two rows four cycles apart, so a commit                                                                 gap), and the whole-row
+       two rows four cycles apart, so a commit                                                                 gap), the whole-row
        between the reads loads the old NCO words                                                               assertion of the channel
-       under the new tag, N and shift.                                                                         memory checker
+       under the new tag, N and shift.                                                                         memory checker and its
+                                                                                                               proof pa_trk_chanmem_commit
 TR-2   Channel A (lane 0, slot 3) ends an interval   Medium    The lane detects the end from the NCO step      stamps, and the block order
        on sample 255 of block b. Dumped at the next            after the interval's last sample and dumps in   check of every test
        interval's first sample, its record leaves              the block that holds it. An interval that ends
@@ -92,9 +93,9 @@ TR-3   A STOP issued while slot-0 channels are       High      Every command is 
        loaded for the next block drops a slot-3                block and applies from the next block. A        last cycle before a block
        channel's finished interval with no record,             STOPPING state refuses configuration writes     fills and the first after,
        while a slot-0 channel keeps its record.                and a new START until that block is processed.  on every slot), stop_start
-TR-4   Twelve E1 B/C channels in slot 0 started at   High      The start sample must lie at or after the       memory_start, start_edges
-       the first sample of the next block need 60              first sample of block k + 2, the armed channel
-       to 84 reads in one gap, and the state lacks             fetches its first words during block k + 1,
+TR-4   Twelve E1 B/C channels in slot 0 started at   High      The start sample must lie at or after the       memory_start, start_edges,
+       the first sample of the next block need 60              first sample of block k + 2, the armed channel  late_tap_start (late tap
+       to 84 reads in one gap, and the state lacks             fetches its first words during block k + 1,     on chip L - 1 at S)
        the previous chips that the late tap needs.             and the state keeps previous, current and next
                                                                chips.
 TR-5   GPS C/A with N = 32 at -4 kHz gives an        Medium    No interval-length refusal. The sums take       long_interval (N = 32 at
@@ -102,9 +103,11 @@ TR-5   GPS C/A with N = 32 at -4 kHz gives an        Medium    No interval-lengt
        32 ms limit of 2,618,880, so START or a loop            saturate beyond, with a flag in the record.     from a commit),
        update is refused.                                                                                      acc_saturation, lane unit
                                                                                                                test saturation
-TR-6   A sum saturated to -32,768 and rotated by 90  Low       Sums saturate symmetrically to plus and minus   combiner unit test
+TR-6a  A sum saturated to -32,768 and rotated by 90  Low       Sums saturate symmetrically to plus and minus   combiner unit test
        or 180 degrees overflows 16 bits.                       32,767 before the rotation.                     negative, saturation
-TR-6   All 48 components requesting a word and a     Low       The bound is 48 cycles against the 64-cycle     fetch_burst, and the
-       secondary chip in one cycle break a 32-cycle            fetch deadline, and host accesses wait at most  service-bound assertions
-       service bound.                                          64 cycles.                                      of the code RAM checker
+TR-6b  All 48 components requesting a word and a     Low       The bound is 48 cycles against the 64-cycle     fetch_burst, fetch_burst48
+       secondary chip in one cycle break a 32-cycle            fetch deadline, and host accesses wait at most  (all 48 requests), the
+       service bound.                                          64 cycles.                                      service-bound assertions
+                                                                                                               of the code RAM checker
+                                                                                                               and the proof pa_trk_code
 =====  ============================================  ========  ==============================================  ==========================
