@@ -38,10 +38,11 @@ module pa_trk_code_sva
 
   // A lane request is granted within LANE_BOUND cycles of its raise, one
   // more for every host access granted meanwhile, and always within the
-  // fetch deadline.
+  // fetch deadline. PREADY of a host access follows its ack by a cycle, so
+  // the ack must come within 63 cycles to keep PREADY low at most 64.
   localparam int LANE_BOUND = NUM_LANES * FETCH_SOURCES;
   localparam int FETCH_DEADLINE = 64;
-  localparam int HOST_BOUND = 64;
+  localparam int HOST_BOUND = 63;
   localparam int WAIT_W = 8;
 
   // Cycles since reset, so that no check looks back into reset

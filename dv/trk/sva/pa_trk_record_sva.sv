@@ -154,7 +154,7 @@ module pa_trk_record_sva
   else $error("lost mask differs from the drops and clears");
 
   a_overflow :
-  assert property (since_reset_q != '0 |-> overflow == $past(|dropped))
+  assert property (since_reset_q != '0 |-> overflow == $past(record_valid && !room))
   else $error("overflow does not follow a drop");
 
 endmodule
