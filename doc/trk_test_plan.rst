@@ -118,6 +118,13 @@ for at most 64 cycles. That step was read from the controller's RTL and is
 not proved, and the controller's checker asserts the 64-cycle limit in every
 test.
 
+The same properties are asserted in the bound checkers in every test:
+``a_one_grant``, ``a_grant_requested``, ``a_host_requested``,
+``a_lane_bound``, ``a_lane_deadline`` and ``a_host_bound`` of
+``pa_trk_code_sva``, and ``a_accept``, ``a_count``, ``a_count_range``,
+``a_head_oldest``, ``a_refill_bound``, ``a_lost`` and ``a_overflow`` of
+``pa_trk_record_sva``.
+
 The record proof replaces the record RAM macro with a model that stores the
 two rows of one entry, chosen freely at the start, and returns free data for
 every other row. Any content of the real macro is one behaviour of that
