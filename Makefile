@@ -238,12 +238,16 @@ gl: gl-reset gl-test
 # on its own, from a flat-port wrapper, with the design's one layout config
 # and constraints. The minimal build lays out again only the units that take
 # a build parameter, since the others are the same netlist in both builds.
+# The tracker's units form the layout build trk. One lane and one channel
+# memory (GROUP 0) stand for all of their instances.
 # UNITS and LAYOUT_BUILD pick the units and the builds.
-PNR_DIR      := $(BUILD_DIR)/pnr
-UNIT_LIST    := syn/units/pa_units.f
-LAYOUT_UNITS := pa_frontend pa_code pa_mf pa_fft pa_nc pa_peak pa_ctrl
-UNITS        ?= $(LAYOUT_UNITS)
-LAYOUT_BUILD ?= $(BUILDS)
+PNR_DIR          := $(BUILD_DIR)/pnr
+UNIT_LIST        := syn/units/pa_units.f
+TRK_UNIT_LIST    := syn/units/pa_trk_units.f
+LAYOUT_UNITS     := pa_frontend pa_code pa_mf pa_fft pa_nc pa_peak pa_ctrl
+TRK_LAYOUT_UNITS := pa_trk_input pa_trk_lane pa_trk_chanmem pa_trk_code pa_trk_comb pa_trk_record pa_trk_ctrl
+UNITS            ?= $(LAYOUT_UNITS) $(TRK_LAYOUT_UNITS)
+LAYOUT_BUILD     ?= $(BUILDS) trk
 
 UNIT_PARAMETERS_pa_frontend := BLANKING_EN
 UNIT_PARAMETERS_pa_code     := BOC_DIRECT_EN
@@ -251,8 +255,10 @@ UNIT_PARAMETERS_pa_ctrl     := $(BUILD_PARAMETERS)
 
 unit_top        = $(1)_unit
 unit_parameters = $(filter $(addsuffix =%,$(UNIT_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
-build_units     = $(filter $(UNITS),$(if $(filter default,$(1)),$(LAYOUT_UNITS), \
-                    $(foreach unit,$(LAYOUT_UNITS),$(if $(UNIT_PARAMETERS_$(unit)),$(unit)))))
+unit_sources    = $(if $(filter trk,$(1)),$(TRK_LIST) $(TRK_UNIT_LIST),$(RTL_LIST) $(UNIT_LIST))
+build_units     = $(filter $(UNITS),$(if $(filter trk,$(1)),$(TRK_LAYOUT_UNITS), \
+                    $(if $(filter default,$(1)),$(LAYOUT_UNITS), \
+                    $(foreach unit,$(LAYOUT_UNITS),$(if $(UNIT_PARAMETERS_$(unit)),$(unit))))))
 layout_runs     = $(foreach build,$(LAYOUT_BUILD),$(addprefix $(build)/,$(call build_units,$(build))))
 
 # Each unit is synthesized, laid out, signed off and checked against its RTL.
@@ -260,9 +266,9 @@ layout_runs     = $(foreach build,$(LAYOUT_BUILD),$(addprefix $(build)/,$(call b
 define unit_rules
 $(SYNTH_DIR)/units/$(2)/$(1)/area_split.rpt: FORCE
 	@$$(call require_tools,$$(SYNTH_TOOLS))
-	@$$(call require_files,$$(RTL_LIST) $$(UNIT_LIST) $$(SDC_FILE) $$(CELL_LIBS_WC) $$(MACRO_LIBS))
+	@$$(call require_files,$(call unit_sources,$(2)) $$(SDC_FILE) $$(CELL_LIBS_WC) $$(MACRO_LIBS))
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@$$(call synth_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1),$(2)),$$(@D)) 2>&1 | tee $$(@D)/synth.log
+	@$$(call synth_command,$(call unit_top,$(1)),$(call unit_sources,$(2)),$(call unit_parameters,$(1),$(2)),$$(@D)) 2>&1 | tee $$(@D)/synth.log
 	@$$(call require_files,$$@ $$(call synth_netlist,$$(@D),$(call unit_top,$(1))))
 
 $(PNR_DIR)/$(2)/$(1)/flow.done: $(SYNTH_DIR)/units/$(2)/$(1)/area_split.rpt
@@ -278,18 +284,19 @@ $(PNR_DIR)/$(2)/$(1)/equivalence/passed: FORCE
 	@$$(call require_tools,$$(PNR_TOOLS))
 	@$$(call require_files,$$(call pnr_netlist,$(PNR_DIR)/$(2)/$(1),$(call unit_top,$(1))) $(SYNTH_DIR)/units/$(2)/$(1)/stages/mapped.v)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	$$(call reference_command,$(call unit_top,$(1)),$$(RTL_LIST) $$(UNIT_LIST),$(call unit_parameters,$(1),$(2)),$(PNR_DIR)/$(2)/$(1)/reference.v)
+	$$(call reference_command,$(call unit_top,$(1)),$(call unit_sources,$(2)),$(call unit_parameters,$(1),$(2)),$(PNR_DIR)/$(2)/$(1)/reference.v)
 	$$(call equivalence_command,$$(@D),$(PNR_DIR)/$(2)/$(1)/reference.v,$$(call pnr_netlist,$(PNR_DIR)/$(2)/$(1),$(call unit_top,$(1))),$(SYNTH_DIR)/units/$(2)/$(1)/stages,$(call unit_top,$(1)))
 	@touch $$@
 endef
 
 $(foreach build,$(BUILDS),$(foreach unit,$(LAYOUT_UNITS),$(eval $(call unit_rules,$(unit),$(build)))))
+$(foreach unit,$(TRK_LAYOUT_UNITS),$(eval $(call unit_rules,$(unit),trk)))
 
 pnr: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/flow.done)
 	$(MAKE) equivalence
 	@$(foreach run,$(layout_runs), \
 	  echo "pnr: $(run)"; \
-	  grep -E '^(WC|BC) |^(insertion_median|unrouted_nets|drc_violations|cells|macros|layout time) ' $(PNR_DIR)/$(run)/signoff.log; \
+	  grep -E '^(WC|BC) |^(insertion_median|unrouted_nets|drc_violations|cells|cell_area|hold_buffers|macros|layout time) ' $(PNR_DIR)/$(run)/signoff.log; \
 	  grep -o 'Verdict: [A-Z]*' $(PNR_DIR)/$(run)/equivalence/eqcheck.log | tail -1;)
 
 # ---- Equivalence of the routed netlists ----
