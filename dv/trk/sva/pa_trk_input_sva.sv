@@ -38,14 +38,17 @@ module pa_trk_input_sva
     input logic         [BLOCK_W-1:0] done_block,
 
     // Block buffer
-    input logic [ NUM_BANKS-1:0] bank_read,
-    input logic [ROW_ADDR_W-1:0] read_addr,
-    input logic [ NUM_BANKS-1:0] bank_write,
-    input logic [ROW_ADDR_W-1:0] write_addr
+    input logic         [ NUM_BANKS-1:0] bank_read,
+    input logic         [ROW_ADDR_W-1:0] read_addr,
+    input logic         [ NUM_BANKS-1:0] bank_write,
+    input logic         [ROW_ADDR_W-1:0] write_addr,
+    input pa_trk_pair_t [ ROW_PAIRS-1:0] write_pairs
 );
 
   localparam int HISTORY = STROBE_CYCLES - 1;
   localparam int COLUMN_W = $clog2(ROW_PAIRS);
+  localparam int BLOCK_READS = NUM_SLOTS * PROC_CYCLES;
+  localparam int READS_W = $clog2(BLOCK_READS + 1);
 
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(NUM_SLOTS - 1);
   localparam logic [PAIR_W-1:0] LAST_INDEX = PAIR_W'(PROC_CYCLES - 1);
@@ -245,6 +248,46 @@ module pa_trk_input_sva
   else $error("pair %0d of block %0d is not the accepted sample", index, block);
 
   // --------------------------------------------------------------------------
+  // Row positions
+  // --------------------------------------------------------------------------
+  // A row is written in the cycle after its eighth strobe, at the bank and
+  // row of that strobe's number, and holds the row's eight accepted pairs.
+  logic                         row_due;
+  logic         [  COUNT_W-1:0] row_count;
+  pa_trk_pair_t [ROW_PAIRS-1:0] expected_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_due   <= 1'b0;
+      row_count <= '0;
+    end else begin
+      row_due <= accepted && expected_count[COLUMN_W-1:0] == '1;
+      if (accepted) begin
+        row_count <= expected_count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int column = 0; column < ROW_PAIRS; column++) begin
+      expected_row[column] = history[{row_count[PAIR_W:COLUMN_W], COLUMN_W'(column)}];
+    end
+  end
+
+  a_row_write :
+  assert property (|bank_write == row_due)
+  else $error("row written other than in the cycle after its eighth strobe");
+
+  a_row_position :
+  assert property (row_due |-> bank_write[row_count[PAIR_W]] &&
+      write_addr == row_count[PAIR_W-1:COLUMN_W])
+  else $error("row of sample %0d written at bank or row other than its own", row_count);
+
+  a_row_pairs :
+  assert property (row_due |-> write_pairs == expected_row)
+  else $error("row of sample %0d does not hold its accepted pairs", row_count);
+
+  // --------------------------------------------------------------------------
   // Bank hazard
   // --------------------------------------------------------------------------
   // A row holds pairs that the lanes still need from its write until slot 3
@@ -281,6 +324,38 @@ module pa_trk_input_sva
   assert property (!(&bank_write))
   else $error("both banks written at once");
 
+  // Every full block is owed NUM_SLOTS x PROC_CYCLES reads of its bank. A
+  // bank takes no row of another block while any of them is owed.
+  logic [NUM_BANKS-1:0][READS_W-1:0] reads_owed;
+  logic [NUM_BANKS-1:0][BLOCK_W-1:0] bank_block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_owed <= '0;
+      bank_block <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (full_event && expected_count[PAIR_W] == bank[0]) begin
+          reads_owed[bank] <= READS_W'(BLOCK_READS);
+          bank_block[bank] <= expected_count[COUNT_W-1:PAIR_W];
+        end else if (bank_read[bank]) begin
+          reads_owed[bank] <= reads_owed[bank] - 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_owed
+    a_read_owed :
+    assert property (bank_read[bank] |-> reads_owed[bank] != '0)
+    else $error("bank %0d read more often than its block needs", bank);
+
+    a_write_after_reads :
+    assert property (bank_write[bank] && row_count[COUNT_W-1:PAIR_W] != bank_block[bank] |->
+        reads_owed[bank] == '0)
+    else $error("bank %0d written while %0d reads of its block are owed", bank, reads_owed[bank]);
+  end
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -299,30 +374,31 @@ module pa_trk_input_sva
 endmodule
 
 bind pa_trk_input pa_trk_input_sva u_input_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .adc_valid (adc_valid),
-    .adc0_i    (adc0_i),
-    .adc0_q    (adc0_q),
-    .adc1_i    (adc1_i),
-    .adc1_q    (adc1_q),
-    .count     (sched.count),
-    .rate_error(sched.rate_error),
-    .proc      (sched.proc),
-    .slot      (sched.slot),
-    .index     (sched.index),
-    .block     (sched.block),
-    .pair      (sched.pair),
-    .gap       (sched.gap),
-    .gap_cycle (sched.gap_cycle),
-    .write_back(sched.write_back),
-    .wb_slot   (sched.wb_slot),
-    .load_slot (sched.load_slot),
-    .load_block(sched.load_block),
-    .done      (sched.done),
-    .done_block(sched.done_block),
-    .bank_read (bank_read),
-    .read_addr (lead_q.index[PAIR_W-1:COLUMN_W]),
-    .bank_write(bank_write),
-    .write_addr(row_addr_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .adc_valid  (adc_valid),
+    .adc0_i     (adc0_i),
+    .adc0_q     (adc0_q),
+    .adc1_i     (adc1_i),
+    .adc1_q     (adc1_q),
+    .count      (sched.count),
+    .rate_error (sched.rate_error),
+    .proc       (sched.proc),
+    .slot       (sched.slot),
+    .index      (sched.index),
+    .block      (sched.block),
+    .pair       (sched.pair),
+    .gap        (sched.gap),
+    .gap_cycle  (sched.gap_cycle),
+    .write_back (sched.write_back),
+    .wb_slot    (sched.wb_slot),
+    .load_slot  (sched.load_slot),
+    .load_block (sched.load_block),
+    .done       (sched.done),
+    .done_block (sched.done_block),
+    .bank_read  (bank_read),
+    .read_addr  (lead_q.index[PAIR_W-1:COLUMN_W]),
+    .bank_write (bank_write),
+    .write_addr (row_addr_q),
+    .write_pairs(gather_q)
 );
