@@ -52,6 +52,12 @@ module pa_trk_ctrl_sva
     input logic        [NUM_CHANNELS-1:0] stopping,
     input logic        [NUM_CHANNELS-1:0] missed,
 
+    // Schedule and the configuration fetched for a START
+    input logic [BLOCK_W-1:0] block,
+    input logic               done,
+    input logic [BLOCK_W-1:0] done_block,
+    input logic [COUNT_W-1:0] fetched_start,
+
     // Record FIFO
     input logic                    pop,
     input logic                    head_valid,
@@ -211,6 +217,77 @@ module pa_trk_ctrl_sva
   assert property (|cmd_valid |-> cmd_stamp == $past(count[PAIR_W+:STAMP_W]));
 
   // --------------------------------------------------------------------------
+  // Command stamps
+  // --------------------------------------------------------------------------
+  // Stamps are kept here as whole block numbers, so that the checks hold
+  // across the wrap of the 4-bit stamp. A START's sample is taken from its
+  // configuration fetch, which completes before the START does.
+  function automatic logic window_missed(input logic [COUNT_W-1:0] start_sample,
+                                         input logic [BLOCK_W-1:0] stamp);
+    logic [COUNT_W-1:0] offset;
+    offset = start_sample - {stamp + BLOCK_W'(2), PAIR_W'(0)};
+    return offset[COUNT_W-1];
+  endfunction
+
+  logic [COUNT_W-1:0] fetched_start_q;
+  logic [BLOCK_W-1:0] block_q;
+
+  always_ff @(posedge clk) begin
+    block_q <= block;
+    if (|(cfg_req & cfg_ack) && cfg_fetch) begin
+      fetched_start_q <= fetched_start;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stamp
+    logic [BLOCK_W-1:0] start_block;
+    logic [COUNT_W-1:0] start_sample;
+    logic [BLOCK_W-1:0] stop_block;
+    logic               stop_done;
+    logic               start_missed;
+    logic               was_missed;
+    logic               was_running;
+
+    always_ff @(posedge clk) begin
+      was_missed  <= missed[c];
+      was_running <= running[c];
+      if (command_accepted && command_channel == CHANNEL_W'(c)) begin
+        if (command == CMD_START) begin
+          start_block  <= count[COUNT_W-1:PAIR_W];
+          start_sample <= fetched_start_q;
+        end
+        if (command == CMD_STOP) begin
+          stop_block <= count[COUNT_W-1:PAIR_W];
+        end
+      end
+    end
+
+    assign stop_done    = done && done_block == stop_block + 1'b1;
+    assign start_missed = window_missed(start_sample, start_block);
+
+    // A START stamped k misses when its sample lies before block k + 2 or
+    // 2^31 samples or more after the first sample of that block, and the lane
+    // finds that in block k + 1.
+    a_missed_window :
+    assert property (missed[c] && !was_missed |-> start_missed && block_q == start_block + 1'b1)
+    else $error("channel %0d missed a start inside its window or outside block k + 1", c);
+
+    a_running_window :
+    assert property (running[c] && !was_running |-> !start_missed &&
+        block_q == start_sample[COUNT_W-1:PAIR_W])
+    else $error("channel %0d ran from a start outside its window or block", c);
+
+    // A STOP stamped k holds STOPPING until block k + 1 has been processed.
+    a_stopping_end :
+    assert property (stopping[c] && stop_done |=> idle[c])
+    else $error("channel %0d still STOPPING after block k + 1", c);
+
+    a_stopping_held :
+    assert property (stopping[c] && !stop_done |=> stopping[c])
+    else $error("channel %0d left STOPPING before block k + 1 was processed", c);
+  end
+
+  // --------------------------------------------------------------------------
   // Record FIFO
   // --------------------------------------------------------------------------
   a_pop_with_head :
@@ -278,6 +355,10 @@ bind pa_trk_ctrl pa_trk_ctrl_sva u_sva (
     .running(running),
     .stopping(stopping),
     .missed(missed),
+    .block(sched.block),
+    .done(sched.done),
+    .done_block(sched.done_block),
+    .fetched_start(fetched.start_sample),
     .pop(head.pop),
     .head_valid(head.head_valid),
     .lost_clear(head.lost_clear),
