@@ -14,3 +14,4 @@ TESTS += trk:random_traffic:3:default
 TESTS += trk:stop_missed:1:default trk:stop_missed:2:default
 TESTS += trk:late_tap_start:1:default trk:late_tap_start:2:default
 TESTS += trk:fetch_burst48:1:default trk:fetch_burst48:2:default
+TESTS += trk:block_edges:1:default trk:block_edges:2:default
