@@ -84,9 +84,9 @@ TR-1   The pending update of 78 bits spans two       High      A commit is writt
        between the reads loads the old NCO words                                                               assertion of the channel
        under the new tag, N and shift.                                                                         memory checker and its
                                                                                                                proof pa_trk_chanmem_commit
-TR-2   Channel A (lane 0, slot 3) ends an interval   Medium    The lane detects the end from the NCO step      stamps, and the block order
-       on sample 255 of block b. Dumped at the next            after the interval's last sample and dumps in   check of every test
-       interval's first sample, its record leaves              the block that holds it. An interval that ends
+TR-2   Channel A (lane 0, slot 3) ends an interval   Medium    The lane detects the end from the NCO step      stamps, block_edges, and
+       on sample 255 of block b. Dumped at the next            after the interval's last sample and dumps in   the block order check of
+       interval's first sample, its record leaves              the block that holds it. An interval that ends  every test
        after that of channel B (slot 0), whose                 before a STOP gives its record.
        interval ends in block b + 1.
 TR-3   A STOP issued while slot-0 channels are       High      Every command is stamped with the filling       stamps (commands in the

@@ -144,6 +144,10 @@ Start at the first and the last sample of block k + 2,       ``start_edges``
 start at the last sample of block k + 1 (missed)
 Interval ending on the first and the last sample of a        ``stamps``
 block, in slot 0 and slot 3, records in block order
+Slot-3 interval ending on sample 255 of block b before a     ``block_edges``
+slot-0 interval ending on sample 0 or 10 of block b + 1, and
+the mirror cases at both ends of one block and across an
+edge, records in block order (TR-2)
 Commit in the block of an interval boundary, two commits     ``commits``
 before one takes effect
 Commits aimed at every cycle of a group's gap (TR-1)         ``commit_gaps``
