@@ -201,36 +201,46 @@ $(SYNTH_DIR)/%/area_split.rpt: FORCE
 	@$(call require_files,$@ $(call synth_netlist,$(@D),$(TOP)))
 
 # ---- Gate-level runs ----
-# Each build's netlist from a fresh synthesis runs the gate-level testbench,
-# which sees only the ports of pa_top. x_start checks the control outputs
-# after a reset from unknown values and short_job one job against the model.
+# Each netlist from a fresh synthesis runs a gate-level testbench that sees
+# only the ports of its block. On both builds of pa_top, x_start checks the
+# control outputs after a reset from unknown values and short_job one job
+# against the model. The tracker's netlist runs its own x_start and the
+# top-level test smoke.
 GL_DIR      := $(BUILD_DIR)/gl
-GL_LIST     := dv/gl/tb_gl.f
-GL_TOP      := tb_gl
 GL_SEED     ?= 1
 CELL_MODELS := $(addprefix $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_, \
                  AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
                  SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 
+GL_TESTS     := x_start short_job
+GL_TRK_TESTS := x_start smoke
+
+gl_list  = $(if $(filter trk,$(1)),dv/trk/gl/tb_trk_gl.f,dv/gl/tb_gl.f)
+gl_bench = $(if $(filter trk,$(1)),tb_trk_gl,tb_gl)
+gl_dut   = $(if $(filter trk,$(1)),$(TRK_TOP),$(TOP))
+gl_label = $(if $(filter trk,$(1)),tracker,$(1) build)
+
 .PHONY: gl gl-reset gl-test
 
+# $(call gl_rule,BUILD,TEST), where the build trk is the tracker
 define gl_rule
 $(GL_DIR)/$(1)/$(2)/passed: $(SYNTH_DIR)/$(1)/area_split.rpt
 	@$$(call require_tools,$$(SIM_TOOLS))
-	@$$(call require_files,$$(GL_LIST) $$(call synth_netlist,$(SYNTH_DIR)/$(1),$$(TOP)) $$(CELL_MODELS) $$(MACRO_SOURCES))
+	@$$(call require_files,$(call gl_list,$(1)) $$(call synth_netlist,$(SYNTH_DIR)/$(1),$(call gl_dut,$(1))) $$(CELL_MODELS) $$(MACRO_SOURCES))
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@start=$$$$(date +%s); \
-	if timeout $$(TEST_TIMEOUT) $$(call gl_sim_command,$$(GL_LIST),$$(call synth_netlist,$(SYNTH_DIR)/$(1),$$(TOP)),$$(CELL_MODELS),$$(GL_TOP),$(2),$$(GL_SEED),$$(PARAMETERS_$(1))) \
+	if timeout $$(TEST_TIMEOUT) $$(call gl_sim_command,$(call gl_list,$(1)),$$(call synth_netlist,$(SYNTH_DIR)/$(1),$(call gl_dut,$(1))),$$(CELL_MODELS),$(call gl_bench,$(1)),$(2),$$(GL_SEED),$$(PARAMETERS_$(1))) \
 	    > $$(@D)/sim.log 2>&1 && grep -Eq '$$(PASS_PATTERN)' $$(@D)/sim.log; then result=pass; else result=fail; fi; \
-	echo "$$$$result  gl $(2), $(1) build, $$$$(( $$$$(date +%s) - start )) s, $$$$(grep -o '[0-9]* cycles simulated' $$(@D)/sim.log || echo 'no cycle count')"; \
+	echo "$$$$result  gl $(2), $(call gl_label,$(1)), $$$$(( $$$$(date +%s) - start )) s, $$$$(grep -o '[0-9]* cycles simulated' $$(@D)/sim.log || echo 'no cycle count')"; \
 	test $$$$result = pass
 	@touch $$@
 endef
 
-$(foreach build,$(BUILDS),$(foreach test,x_start short_job,$(eval $(call gl_rule,$(build),$(test)))))
+$(foreach build,$(BUILDS),$(foreach test,$(GL_TESTS),$(eval $(call gl_rule,$(build),$(test)))))
+$(foreach test,$(GL_TRK_TESTS),$(eval $(call gl_rule,trk,$(test))))
 
-gl-reset: $(foreach build,$(BUILDS),$(GL_DIR)/$(build)/x_start/passed)
-gl-test: $(foreach build,$(BUILDS),$(GL_DIR)/$(build)/short_job/passed)
+gl-reset: $(foreach build,$(BUILDS) trk,$(GL_DIR)/$(build)/x_start/passed)
+gl-test: $(foreach build,$(BUILDS),$(GL_DIR)/$(build)/short_job/passed) $(GL_DIR)/trk/smoke/passed
 gl: gl-reset gl-test
 
 # ---- Layout ----
