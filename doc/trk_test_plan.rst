@@ -108,10 +108,11 @@ pa_trk_record  COUNT equals accepted records less pops, and As above            
 The code proof follows one source, chosen freely by the solver, with counters
 of its wait and of the host grants meanwhile. The record proof follows one
 record chosen the same way, with a shadow count of the records ahead of it.
-The proofs assume only the contracts of the interfaces: a source holds its
-request until the grant, the host holds its access until the acknowledge,
-records come at most once in four cycles, and the host pops only a shown
-head. The arbiter bounds hold at any request rate, so the rate limits of the
+The proofs assume only the contracts of the interfaces: the host holds its
+code RAM access until the acknowledge, records come at most once in four
+cycles, and the host pops only a shown head. A lane may drop a request
+before its grant, as it does when a slot's fetch window closes, and the
+arbiter bounds hold at any request rate, so the rate limits of the
 architecture are not assumed. The controller raises PREADY of a code RAM
 access in the cycle after the acknowledge, so the host bound keeps PREADY low
 for at most 64 cycles. That step was read from the controller's RTL and is

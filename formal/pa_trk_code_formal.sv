@@ -68,28 +68,22 @@ module pa_trk_code_formal
   end
 
   // --------------------------------------------------------------------------
-  // Requester obligations
+  // Host obligation
   // --------------------------------------------------------------------------
-  // A source holds its request until the grant, and the host holds its
-  // access until the ack. Nothing limits how often they request.
-  logic [NUM_LANES-1:0][FETCH_SOURCES-1:0] lane_held_q;
-  logic                                    host_held_q;
+  // The host holds its access until the ack. A lane may drop a request
+  // before its grant, and nothing limits how often requests come.
+  logic host_held_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_held_q <= '0;
       host_held_q <= 1'b0;
     end else begin
-      lane_held_q <= lane_req & ~lane_gnt;
       host_held_q <= host_req && !host.ack;
     end
   end
 
   always_comb begin
-    if (rst_n) begin
-      assume ((lane_held_q & ~lane_req) == '0);
-      if (host_held_q) assume (host_req);
-    end
+    if (rst_n && host_held_q) assume (host_req);
   end
 
   // --------------------------------------------------------------------------
@@ -244,7 +238,6 @@ module pa_trk_code_formal
                 <= LANE_BOUND - 1 + int'(host_grants_q));
         assert (int'(host_grants_q) + int'(host_above_tracked) + int'(sources_ahead) <= FETCH_SOURCES);
       end
-      if (!tracked_req) assert (lane_wait_q == '0 && host_grants_q == '0);
       if (!host_req) assert (host_wait_q == '0);
       if (host_req && !u_code.host_busy)
         assert (int'(host_wait_q) + int'(lanes_above_host) <= NUM_LANES);
