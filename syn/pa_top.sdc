@@ -5,10 +5,18 @@
 # ---- Clock ----
 # Times are in ps, the unit of the ASAP7 cell libraries.
 set clock_period      2444.0
-set clock_uncertainty 50.0
+set setup_uncertainty 50.0
+
+# Hold takes its own uncertainty for the skew that the assembled block's tree
+# can add between the two ends of a path, which is the spread of the units'
+# insertion delays from one layout to the next at the fast corner (20 ps).
+# The hold lost between estimated and extracted parasitics is covered by the
+# repair margin in config.mk and not by this figure.
+set hold_uncertainty  20.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 
 # ---- Flops beyond the ports ----
 # The flops on the far side of every port hang on the same balanced clock
@@ -30,19 +38,25 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # one layout to the next by up to 20 ps either way of these figures at the
 # fast corner and 35 ps at the slow one, so the virtual clock takes each
 # figure as a range of 20 ps either way at the fast corner and 40 ps at the
-# slow one, with every check on the pessimistic side of the range. pa_top
-# takes the figures of pa_fft, the unit with the deepest tree. pa_trk has not
-# been laid out, so it takes the same figures as pa_top until it is.
+# slow one, with every check on the pessimistic side of the range. Each
+# block takes the figures of its unit with the deepest tree.
 set insertion_delays {
-  pa_frontend_unit { 70 135}
-  pa_code_unit     { 95 180}
-  pa_mf_unit       {125 240}
-  pa_fft_unit      {140 255}
-  pa_nc_unit       {110 205}
-  pa_peak_unit     { 80 155}
-  pa_ctrl_unit     { 85 165}
-  pa_top           {140 255}
-  pa_trk           {140 255}
+  pa_frontend_unit     { 70 135}
+  pa_code_unit         { 95 180}
+  pa_mf_unit           {125 240}
+  pa_fft_unit          {140 255}
+  pa_nc_unit           {110 205}
+  pa_peak_unit         { 80 155}
+  pa_ctrl_unit         { 85 165}
+  pa_top               {140 255}
+  pa_trk_input_unit    {100 190}
+  pa_trk_lane_unit     {100 190}
+  pa_trk_chanmem_unit  {100 190}
+  pa_trk_code_unit     {100 190}
+  pa_trk_comb_unit     {100 190}
+  pa_trk_record_unit   {100 190}
+  pa_trk_ctrl_unit     {100 190}
+  pa_trk               {100 190}
 }
 set insertion_spread 20.0
 
@@ -56,7 +70,8 @@ set insertion_shift [expr {$insertion_slow - $insertion_fast}]
 set_clock_latency $insertion_slow [get_clocks clk]
 
 create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_ports]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk_ports]
 set_clock_latency -source -early [expr {$insertion_fast - $insertion_spread}] [get_clocks clk_ports]
 set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [get_clocks clk_ports]
 
@@ -64,13 +79,13 @@ set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [g
 # Every unit port is one side of a boundary between two units, and both
 # sides take their delays from one allowance, the time from the driving
 # flop's clock pin to the port. The receiver's input delay is that allowance,
-# and the driver's output delay is the period less the uncertainty less the
-# allowance, so the two sides of a boundary add up to one period less the
-# uncertainty. The receiver also carries the uncertainty of the boundary's
-# hold check. Its minimum input delay lies just below the clock-to-output
-# time of the library's flops at the fast corner, and the driver must only
-# deliver that figure, which makes its minimum output delay the uncertainty
-# less that figure.
+# and the driver's output delay is the period less the setup uncertainty less
+# the allowance, so the two sides of a boundary add up to one period less the
+# setup uncertainty. The receiver also carries the hold uncertainty of the
+# boundary. Its minimum input delay lies just below the clock-to-output time
+# of the library's flops at the fast corner, and the driver must only deliver
+# that figure, which makes its minimum output delay the hold uncertainty less
+# that figure.
 set flop_output_min 25.0
 
 # Setup launches inputs at the late latency and captures outputs at the early
@@ -88,59 +103,124 @@ proc port_delays {inputs outputs input_max output_max input_min output_min} {
 }
 
 proc boundary {allowance patterns} {
-  global clock_period clock_uncertainty flop_output_min
+  global clock_period setup_uncertainty hold_uncertainty flop_output_min
   port_delays \
     [get_ports -quiet -filter "direction == input" $patterns] \
     [get_ports -quiet -filter "direction == output" $patterns] \
-    $allowance [expr {$clock_period - $clock_uncertainty - $allowance}] \
-    $flop_output_min [expr {$clock_uncertainty - $flop_output_min}]
+    $allowance [expr {$clock_period - $setup_uncertainty - $allowance}] \
+    $flop_output_min [expr {$hold_uncertainty - $flop_output_min}]
 }
 
 # Registered outputs need only the flop's clock-to-output and the wire to the
 # neighbour, so their receivers get the rest of the period.
 set registered 300.0
 
-# pa_ctrl to pa_frontend: tag, retune and start; fecfg
-boundary $registered {sched*_tag* sched*_retune* sched*_start* *_blank_cfg* *_taps* *_ntaps_m1*}
+# The two blocks name their unit ports apart, so each takes only its own
+# boundaries.
+if {![string match pa_trk* $design]} {
 
-# pa_frontend to pa_ctrl: selections and blanked count
-boundary $registered {sched*_sel* *_blank_count*}
+  # ==========================================================================
+  # pa_top units
+  # ==========================================================================
 
-# pa_frontend to pa_mf: samples
-boundary $registered {samples*}
+  # pa_ctrl to pa_frontend: tag, retune and start; fecfg
+  boundary $registered {sched*_tag* sched*_retune* sched*_start* *_blank_cfg* *_taps* *_ntaps_m1*}
 
-# pa_ctrl to pa_code: code writes and preload request
-boundary $registered {writes_* codewr_* preload_request preload_cfg*}
+  # pa_frontend to pa_ctrl: selections and blanked count
+  boundary $registered {sched*_sel* *_blank_count*}
 
-# pa_code to pa_ctrl: preload done; pa_code to pa_mf: window slice
-boundary $registered {preload_done preload_swapped window_slice*}
+  # pa_frontend to pa_mf: samples
+  boundary $registered {samples*}
 
-# pa_mf to pa_code: window read, fold select, advance and swap
-boundary $registered {window_read window_fold_select* window_advance window_swap}
+  # pa_ctrl to pa_code: code writes and preload request
+  boundary $registered {writes_* codewr_* preload_request preload_cfg*}
 
-# pa_ctrl to pa_mf: pass records; pa_mf to pa_ctrl: job end
-boundary $registered {pass_*}
+  # pa_code to pa_ctrl: preload done; pa_code to pa_mf: window slice
+  boundary $registered {preload_done preload_swapped window_slice*}
 
-# pa_mf to pa_fft: dumps; pa_fft to pa_nc: spectrum; pa_nc to pa_peak: cells
-boundary $registered {dump_* spectrum_* cells_*}
+  # pa_mf to pa_code: window read, fold select, advance and swap
+  boundary $registered {window_read window_fold_select* window_advance window_swap}
 
-# pa_peak to pa_ctrl: written flags
-boundary $registered {results_written*}
+  # pa_ctrl to pa_mf: pass records; pa_mf to pa_ctrl: job end
+  boundary $registered {pass_*}
 
-# pa_peak to pa_ctrl: result FIFO head and count. The head mux and the
-# pointer compare of the FIFO feed the register read mux, the interrupt and
-# the pop decision in pa_ctrl.
-boundary 900.0 {results_head* results_count*}
+  # pa_mf to pa_fft: dumps; pa_fft to pa_nc: spectrum; pa_nc to pa_peak: cells
+  boundary $registered {dump_* spectrum_* cells_*}
 
-# pa_ctrl to pa_peak: pop. The pop decision in pa_ctrl reads the head valid
-# flag, so this allowance covers the head allowance, the decision and the
-# wire back to the FIFO read pointer.
-boundary 1300.0 {results_pop}
+  # pa_peak to pa_ctrl: written flags
+  boundary $registered {results_written*}
+
+  # pa_peak to pa_ctrl: result FIFO head and count. The head mux and the
+  # pointer compare of the FIFO feed the register read mux, the interrupt and
+  # the pop decision in pa_ctrl.
+  boundary 900.0 {results_head* results_count*}
+
+  # pa_ctrl to pa_peak: pop. The pop decision in pa_ctrl reads the head valid
+  # flag, so this allowance covers the head allowance, the decision and the
+  # wire back to the FIFO read pointer.
+  boundary 1300.0 {results_pop}
+
+} else {
+
+  # ==========================================================================
+  # pa_trk units
+  # ==========================================================================
+
+  # pa_trk_input to lanes, channel memories and pa_trk_ctrl: schedule
+  boundary $registered {sched_*}
+
+  # pa_trk_chanmem to lanes: load. The state and configuration come from the
+  # register-file macros through one gate, and the lane decodes some fields
+  # before its load registers.
+  boundary 900.0 {chan_load*}
+
+  # Lanes to pa_trk_chanmem: state, started and missed
+  boundary $registered {chan_state* chan_started* chan_missed*}
+
+  # Lanes to pa_trk_code: fetch requests
+  boundary 400.0 {fetch_req* fetch_addr*}
+
+  # pa_trk_code to lanes: grant. The arbiter grants from the requests in the
+  # same cycle, and the lane clears its request register on the grant, so
+  # this allowance covers the request allowance and the arbiter.
+  boundary 1500.0 {fetch_gnt*}
+
+  # pa_trk_code to lanes: fetched words, straight from the code RAM macros
+  boundary 900.0 {fetch_rvalid* fetch_rsource* fetch_rdata*}
+
+  # Lanes to pa_trk_comb: dumps; pa_trk_comb to lanes: take
+  boundary $registered {dump_valid* dump_data* dump_take*}
+
+  # pa_trk_comb to pa_trk_record: records
+  boundary $registered {record_*}
+
+  # pa_trk_record to pa_trk_ctrl: head record, count, lost mask and overflow
+  boundary 900.0 {head_valid head_data* head_count* head_lost* head_overflow}
+
+  # pa_trk_ctrl to pa_trk_record: pop and lost clear
+  boundary 1300.0 {head_pop lost_clear*}
+
+  # pa_trk_ctrl to pa_trk_code: host accesses; pa_trk_code to pa_trk_ctrl:
+  # acknowledge and read data
+  boundary $registered {hostcode_req hostcode_write hostcode_addr* hostcode_wdata*}
+  boundary 900.0 {hostcode_ack hostcode_rdata*}
+
+  # pa_trk_ctrl to pa_trk_chanmem: configuration accesses and commands
+  boundary $registered {cfg_req* cfg_write* cfg_fetch* cfg_channel* cfg_word* cfg_wdata* cfg_cmd*}
+
+  # pa_trk_chanmem to pa_trk_ctrl: acknowledge, read data, fetched
+  # configuration and events. The read data is a word of the macro row
+  # picked by the word address from pa_trk_ctrl.
+  boundary 900.0 {cfg_ack* cfg_rdata* cfg_config* cfg_event*}
+
+  # pa_trk_ctrl to lanes: code family table
+  boundary $registered {families*}
+}
 
 # ---- Block ports ----
-# The ADC, APB and interrupt ports of pa_top and pa_trk, which pa_frontend and pa_ctrl
-# carry on their own wrappers, meet logic of the surrounding chip, which gets
-# 30 % of the period on each side. Its flops are assumed to have no hold
+# The ADC, APB and interrupt ports of pa_top and pa_trk, which the input and
+# control units carry on their own wrappers, meet logic of the surrounding
+# chip, which gets 30 % of the period on each side. Its flops are assumed to have no hold
 # margin of their own.
 set block_ports {adc* psel penable pwrite paddr* pwdata* pstrb* pprot* apb_p* pready prdata* pslverr irq}
 
