@@ -44,15 +44,26 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# ---- Pins ----
+# A channel memory of the tracker has about 10,000 ports and a lane about
+# 3,500, more than one layer a side holds at the default spacing on dies of
+# their size. Pins therefore take two layers a side, one track apart.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # ---- Timing repair ----
 # Repair works on wires and clock trees estimated before detailed routing,
 # and the extracted layout loses up to about 30 ps of hold at the fast
-# corner, most of it in the clock tree, so hold is repaired to a margin of
-# 35 ps.
-export HOLD_SLACK_MARGIN = 35
+# corner, most of it in the clock tree. Hold is therefore repaired to a
+# margin of 30 ps beyond the hold uncertainty of the SDC, which covers the
+# spread of the insertion delays and nothing of this loss.
+export HOLD_SLACK_MARGIN = 30
 
 # Hold repair after the clock tree may add as many buffers as there are
-# cells, because the delay lines of pa_fft and the flop-to-flop paths at the
-# ports need more than the flow's 20 % (see repair_hold.tcl).
+# cells. The flow's own repair stops at 20 %, and the enabled flops of a
+# tracker lane, whose hold path runs from the output through the enable mux
+# back to the input, and its load ports take about half as many buffers as
+# the lane has cells (see repair_hold.tcl).
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl
