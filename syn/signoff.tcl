@@ -19,6 +19,7 @@ set bc_libs  [setting BC_LIBS]
 
 set results_dir $work_dir/results/asap7/$top/base
 set reports_dir $work_dir/reports/asap7/$top/base
+set logs_dir    $work_dir/logs/asap7/$top/base
 set failures    {}
 
 proc require_file {path} {
@@ -144,6 +145,52 @@ foreach inst [$block getInsts] {
 }
 puts "cells           $cells"
 puts "macros          $macros"
+
+# The router's cell report gives the area of each kind of cell. Fill, tap
+# and decap cells and the macros are left out of the standard-cell area, and
+# the kinds must add up to the report's total.
+sta::redirect_string_begin
+report_cell_usage
+set usage [sta::redirect_string_end]
+puts $usage
+set cell_area  0.0
+set kinds_area 0.0
+set total_area {}
+foreach {line kind area} [regexp -all -inline -line {^\s*(\S.*?)\s+\d+\s+([0-9.]+)\s*$} $usage] {
+  if {$kind eq "Total"} {
+    set total_area $area
+    continue
+  }
+  set kinds_area [expr {$kinds_area + $area}]
+  if {![regexp {^(Fill|Tap|Decap|Endcap|Macro)} $kind]} {
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+if {$total_area eq "" || abs($total_area - $kinds_area) > 0.1} {
+  puts stderr "signoff.tcl: the cell report does not add up to its total"
+  exit 1
+}
+puts [format "cell_area       %.1f" $cell_area]
+
+# Hold buffers are counted from the repair lines of the flow's stage logs.
+set hold_buffers 0
+set repair_lines 0
+foreach log [glob -nocomplain $logs_dir/*.log] {
+  if {[string match *.tmp.log $log]} {
+    continue
+  }
+  set channel [open $log r]
+  foreach {line count} [regexp -all -inline -line {Inserted (\d+) hold buffers} [read $channel]] {
+    incr hold_buffers $count
+    incr repair_lines
+  }
+  close $channel
+}
+if {$repair_lines == 0} {
+  puts stderr "signoff.tcl: no hold repair line in $logs_dir"
+  exit 1
+}
+puts "hold_buffers    $hold_buffers"
 
 if {[llength $failures] > 0} {
   puts stderr "signoff: failed, [join $failures {, }]"
