@@ -31,6 +31,14 @@ module pa_trk_input_formal
   localparam logic [ELAPSED_W-1:0] LEAD_LAST = ELAPSED_W'(NUM_SLOTS * SLOT_CYCLES + 1);
   localparam logic [POS_W-1:0] POS_LAST = POS_W'(NUM_SLOTS * SLOT_CYCLES - 1);
 
+  // A schedule stage as the input packs it: proc, gap, write_back, slot,
+  // index and gap cycle
+  localparam int STAGE_W = 3 + SLOT_W + PAIR_W + GAP_W;
+
+  function automatic logic [STAGE_W-1:0] first_gap(input logic [GAP_W-1:0] cycle);
+    return {1'b0, 1'b1, 1'b0, SLOT_W'(0), PAIR_W'(0), cycle};
+  endfunction
+
   pa_trk_sched_if sched ();
 
   pa_trk_input u_input (
@@ -51,13 +59,6 @@ module pa_trk_input_formal
   // that the wrap of the 32-bit counter lies a few strobes from the start.
   // A reset at any later time is also allowed.
   logic first_cycle = 1'b1;
-
-  // Packed as the schedule stage: proc, gap, write_back, slot, index, cycle
-  localparam int STAGE_W = 3 + SLOT_W + PAIR_W + GAP_W;
-
-  function automatic logic [STAGE_W-1:0] first_gap(input logic [GAP_W-1:0] cycle);
-    return {1'b0, 1'b1, 1'b0, SLOT_W'(0), PAIR_W'(0), cycle};
-  endfunction
 
   always_ff @(posedge clk) begin
     first_cycle <= 1'b0;
