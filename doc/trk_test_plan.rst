@@ -103,6 +103,26 @@ pa_trk_record  Records leave in arrival order, each shown   As above            
 pa_trk_record  COUNT equals accepted records less pops, and As above                   unbounded k-induction of depth 4,    pass   ``make formal``
                while it is above zero the head is missing                                        smtbmc with bitwuzla
                for at most three cycles in a row
+pa_trk_input   Each accepted strobe is counted once and     Block buffer as built,     unbounded k-induction of depth 8,    pass   ``make formal``
+               fills its own column, row and bank, and each counter free at the start            smtbmc with bitwuzla
+               row is written once, in the cycle after its
+               eighth strobe, from any count
+pa_trk_input   A bank is read only while reads of its full  As above                   unbounded k-induction of depth 8,    pass   ``make formal``
+               block are owed, 1,024 a block, and takes no                                       smtbmc with bitwuzla
+               row of another block until all are done
+pa_trk_chanmem A load takes the state of the channel's last One group of 16 channels,  unbounded k-induction of depth 4,    pass   ``make formal``
+               write-back, or zero before the first, and no memories as built                    smtbmc with bitwuzla
+               state row is read between a load and its
+               write-back
+pa_trk_chanmem A COMMIT is written as one row in its own    As above                   unbounded k-induction of depth 4,    pass   ``make formal``
+               cycle, and a load takes whole the row of the                                      smtbmc with bitwuzla
+               last COMMIT before the lane's last read
+pa_trk_stamp   A START, STOP or COMMIT stamped k takes      The lane's control as      unbounded k-induction of depth 4,    pass   ``make formal``
+               effect at the load for block k + 1 and never built, block numbers free            smtbmc with bitwuzla
+               earlier, by whole block numbers              at the start
+pa_trk_stamp   A START taken in block k + 1 arms the        As above                   unbounded k-induction of depth 4,    pass   ``make formal``
+               channel when (S - 256 (k + 2)) mod 2^32 <                                         smtbmc with bitwuzla
+               2^31 and makes it MISSED otherwise
 ============== ============================================ ========================== ========= ========================== ====== ===============
 
 The code proof follows one source, chosen freely by the solver, with counters
@@ -131,6 +151,51 @@ two rows of one entry, chosen freely at the start, and returns free data for
 every other row. Any content of the real macro is one behaviour of that
 model, so the proof holds for the macro too, and it covers the second-half
 buffer, a pop in an arrival cycle and a full FIFO at the full depth of 128.
+
+The input proof starts from the reset state with the sample counter at any
+value, chosen by the solver, so the wrap of the 32-bit counter and of the
+block number lies within a few strobes of the start. A run started from
+reset is one of those starts, so the proof covers it. The cover run
+``pa_trk_input_wrap`` (depth 48) reaches a strobe at count 2^32 - 1, its row
+write, and a row of block 0 written while reads of block 2^24 - 1 are owed.
+The proof follows one strobe, chosen freely, into its row and counts the
+reads owed to each bank. It also shows that the reads of every block end
+before the next block is full, which holds at the design's processing offset
+of 4 cycles. The bank contents are not part of the properties, so the
+register file model is read as it is.
+
+The channel memory proof drives the schedule with gaps of 64 cycles in slot
+order. The first gap after reset loads slot 0 and writes nothing back, as the
+sample input makes it, and the time between gaps is left free down to one
+cycle, so the 256 processing cycles of a slot are not assumed. The lanes'
+state, the host port and the commands are free inputs, and one channel,
+chosen freely, is followed. The cover run ``pa_trk_chanmem_commit`` (depth
+32) reaches a load of a valid commit and a COMMIT in the lane's last read
+cycle. A load after a write-back lies more than 200 cycles from reset and is
+not reached by a cover.
+
+The stamp proof runs the lane's control with its own state fed back at every
+load, as the channel memory returns it, and with the run and commit rows
+that the channel memory proof shows. The channel is loaded once for every
+block in order, and commands are stamped with a filling block from one block
+before the next load's block to one after it, so block numbers and stamps
+wrap within the proof. A START is issued only when no START or STOP waits
+for its block, as the states of the interface specification require. The
+reference counts whole blocks from each stamp and never uses its 4 bits. The
+cover run ``pa_trk_stamp_wrap`` (depth 8) reaches starts across the wrap of
+the block number and of the stamp, and at both edges of the START window.
+
+Each proved property is also asserted in a bound checker in every test:
+``a_count``, ``a_row_write``, ``a_row_position``, ``a_row_pairs``,
+``a_read_owed`` and ``a_write_after_reads`` of ``pa_trk_input_sva``, and
+``a_load_state``, ``a_state_read_after_write_back``,
+``a_commit_write_whole`` and ``a_load_commands`` of ``pa_trk_chanmem_sva``.
+The due test and the window are applied inside the lane, so
+``pa_trk_ctrl_sva`` checks their outcome from the channel states with whole
+block numbers instead: ``a_missed_window``, ``a_running_window``,
+``a_stopping_end`` and ``a_stopping_held``. No checker compares a COMMIT's
+first interval with its stamp, which the testbench's model checks in every
+record.
 
 3 Corner cases
 ==============
