@@ -439,6 +439,18 @@ module pa_trk_chanmem_sva
   cover_event :
   cover property (event_valid);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_commit_first_gap_cycle :
+  cover property (cmd_valid && cmd == CMD_COMMIT && gap && gap_cycle == '0);
+
+  c_commit_last_gap_cycle :
+  cover property (cmd_valid && cmd == CMD_COMMIT && gap && gap_cycle == '1);
+
+  c_commit_at_row_read :
+  cover property (commit_write && commit_read && commit_write_addr == commit_read_addr);
+
 endmodule
 
 bind pa_trk_chanmem pa_trk_chanmem_sva #(

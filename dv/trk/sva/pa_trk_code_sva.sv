@@ -254,6 +254,15 @@ module pa_trk_code_sva
   ))) && expect_known_q[FETCH_LATENCY-1] |-> rdata == expect_q[FETCH_LATENCY-1])
   else $error("code word read back differs from the last write");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_host_write_in_burst :
+  cover property (host_gnt && host_write && $countones(lane_req) >= NUM_LANES);
+
+  c_every_source_requests :
+  cover property (&lane_req);
+
 endmodule
 
 bind pa_trk_code pa_trk_code_sva u_code_sva (

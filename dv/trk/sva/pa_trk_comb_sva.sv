@@ -111,6 +111,54 @@ module pa_trk_comb_sva
   assert property (record_valid |=> !record_valid [* RECORD_SPACING - 1])
   else $error("records less than %0d cycles apart", RECORD_SPACING);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  // A data sum that rounds to -32,768 or below, which the combiner clamps
+  // before it rotates
+  function automatic logic below_full_scale(input logic signed [ACC_W-1:0] value,
+                                            input logic [SHIFT_W-1:0] shift);
+    longint rounded;
+    rounded = longint'(value);
+    if (shift != '0) rounded = (rounded + (longint'(1) << (shift - 1))) >>> shift;
+    return rounded <= -longint'(OUT_MAX) - 1;
+  endfunction
+
+  // Lanes whose dump has the given rotation
+  function automatic logic [NUM_LANES-1:0] rotation_is(input logic [ROT_W-1:0] rotation);
+    logic [NUM_LANES-1:0] match;
+    for (int l = 0; l < NUM_LANES; l++) match[l] = dump_data[l].rotation == rotation;
+    return match;
+  endfunction
+
+  logic [NUM_LANES-1:0] negative_take;
+  logic [NUM_LANES-1:0] saturated_take;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic low;
+      low = 1'b0;
+      for (int t = 0; t < NUM_TAPS; t++) begin
+        low |= below_full_scale(dump_data[l].sums[t].i, dump_data[l].shift);
+        low |= below_full_scale(dump_data[l].sums[t].q, dump_data[l].shift);
+      end
+      negative_take[l]  = dump_take[l] && dump_data[l].data_en && low;
+      saturated_take[l] = dump_take[l] && dump_data[l].acc_sat;
+    end
+  end
+
+  c_negative_rotation_0 :
+  cover property (|(negative_take & rotation_is(2'd0)));
+  c_negative_rotation_90 :
+  cover property (|(negative_take & rotation_is(2'd1)));
+  c_negative_rotation_180 :
+  cover property (|(negative_take & rotation_is(2'd2)));
+  c_negative_rotation_270 :
+  cover property (|(negative_take & rotation_is(2'd3)));
+
+  c_accumulator_saturated :
+  cover property (|saturated_take);
+
 endmodule
 
 bind pa_trk_comb pa_trk_comb_sva u_comb_sva (

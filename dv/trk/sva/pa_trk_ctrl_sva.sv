@@ -316,6 +316,13 @@ module pa_trk_ctrl_sva
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_start_while_stopping :
+  cover property (command_valid && command == CMD_START &&
+                  command_channel < CHANNEL_W'(NUM_CHANNELS) && stopping[command_channel]);
+
 endmodule
 
 bind pa_trk_ctrl pa_trk_ctrl_sva u_sva (

@@ -255,6 +255,15 @@ module pa_trk_lane_sva
   c_dump_at_load :
   cover property (dump_valid && load);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_sample_count_wrap :
+  cover property (step && sample_index == '1);
+
+  c_sequence_wrap :
+  cover property (dump_valid && take && dump.seq == '1);
+
 endmodule
 
 bind pa_trk_lane pa_trk_lane_sva u_sva (

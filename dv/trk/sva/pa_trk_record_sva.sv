@@ -157,6 +157,15 @@ module pa_trk_record_sva
   assert property (since_reset_q != '0 |-> overflow == $past(record_valid && !room))
   else $error("overflow does not follow a drop");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_pop_when_full :
+  cover property (count == REC_COUNT_W'(RECORD_DEPTH) && pop);
+
+  c_record_dropped :
+  cover property (record_valid && !room);
+
 endmodule
 
 bind pa_trk_record pa_trk_record_sva u_record_sva (
