@@ -18,10 +18,14 @@ PNR_TOOLS   := $(SYNTHESIS) $(ROUTER) $(EQUIVALENCE)
 # ---- Simulation ----
 # $(call sim_command,FILE_LIST,TOP,TEST,SEED,PARAMETERS,DUT)
 # A DUT module name starts that module's registers and memories from random
-# values drawn from the seed.
+# values drawn from the seed. STOP_AT_FIRST_ERROR ends a run at its first
+# $error or failed assertion, which the mutant runs use.
+STOP_AT_FIRST_ERROR ?=
+
 sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) +SEED=$(4) \
               $(addprefix -G,$(5)) \
-              $(if $(6),--two-state=random:$(4) --two-state-module $(6))
+              $(if $(6),--two-state=random:$(4) --two-state-module $(6)) \
+              $(if $(STOP_AT_FIRST_ERROR),--stop-after-errors 1)
 
 # $(call gl_sim_command,FILE_LIST,NETLIST,CELL_MODELS,TOP,TEST,SEED,PARAMETERS)
 # A synthesized netlist runs in four states from unknown values, with the
