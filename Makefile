@@ -313,20 +313,75 @@ pnr: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/flow.done)
 equivalence: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/equivalence/passed)
 
 # ---- Coverage, formal proofs and mutants ----
-# Each runs a script of the project, which must exist.
+# Each runs a script of the project, which must exist. Every proof and every
+# mutant is a make job of its own, so that they share the job slots with the
+# tests, and the script reports once all have run.
 export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN
 
-coverage formal:
+coverage:
 	@$(call require_files,scripts/$@.sh)
 	bash scripts/$@.sh
 
-# Both blocks run and report before the target fails.
-mutants:
-	@$(call require_files,scripts/$@.sh)
-	status=0; \
-	bash scripts/$@.sh acq || status=1; \
-	TOP=$(TRK_TOP) RTL_LIST=$(TRK_LIST) bash scripts/$@.sh trk || status=1; \
+FORMAL_DIR := $(BUILD_DIR)/formal
+PROOFS     := $(basename $(notdir $(wildcard formal/*.sby)))
+
+$(FORMAL_DIR)/%.row: FORCE
+	@$(call require_files,scripts/formal.sh)
+	@bash scripts/formal.sh $*
+
+formal: $(foreach proof,$(PROOFS),$(FORMAL_DIR)/$(proof).row)
+	@$(call require_files,scripts/formal.sh)
+	@bash scripts/formal.sh --report
+
+# Each block prepares its rows once, then runs each row.
+MUTANT_DIR       := $(BUILD_DIR)/mutants
+MUTANT_OUT_acq   := $(MUTANT_DIR)
+MUTANT_OUT_trk   := $(MUTANT_DIR)/trk
+MUTANT_TABLE_acq := dv/mutants/mutants.tsv
+MUTANT_TABLE_trk := dv/trk/mutants/mutants.tsv
+MUTANT_ENV_trk   := TOP=$(TRK_TOP) RTL_LIST=$(TRK_LIST)
+MUTANT_RESULTS   :=
+
+mutant_ids = $(shell awk -F'\t' 'NR > 1 { print $$1 }' $(MUTANT_TABLE_$(1)))
+
+# $(call mutant_rules,BLOCK)
+define mutant_rules
+$(MUTANT_OUT_$(1))/jobs: FORCE
+	@$$(call require_files,scripts/mutants.sh $(MUTANT_TABLE_$(1)))
+	@$(MUTANT_ENV_$(1)) bash scripts/mutants.sh $(1) prepare
+
+$(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result): $(MUTANT_OUT_$(1))/jobs FORCE
+	@$(MUTANT_ENV_$(1)) bash scripts/mutants.sh $(1) run $$(basename $$(@F))
+
+MUTANT_RESULTS += $(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result)
+endef
+
+$(foreach block,acq trk,$(eval $(call mutant_rules,$(block))))
+
+# Both blocks report before the target fails.
+mutants: $(MUTANT_RESULTS)
+	@status=0; \
+	bash scripts/$@.sh acq report || status=1; \
+	$(MUTANT_ENV_trk) bash scripts/$@.sh trk report || status=1; \
 	exit $$status
+
+# ---- Continuous integration ----
+# Every check of CI in one make, so that one pool of job slots serves all of
+# them and no stage waits for the last run of the one before. The tracker's
+# trials and the longest tests, longest first by their measured run times,
+# are listed ahead of the rest so that they start first.
+CI_LONG_TESTS := trk:long_interval:1:default trk:acc_saturation:1:default \
+                 trk:mixed48:1:default trk:mixed48:2:default trk:memory_start:1:default \
+                 trk:random_traffic:1:default trk:signal_e1:1:default \
+                 trk:random_traffic:3:default trk:smoke:2:default trk:random_traffic:2:default \
+                 trk_lane:saturation:19:default trk:reset:1:default \
+                 top:tiered_e1:1:default top:tiered_e1:2:default
+CI_FIRST      := $(TRK_TARGET_STATUS) \
+                 $(foreach entry,$(filter $(TESTS),$(CI_LONG_TESTS)),$(TEST_DIR)/$(call test_name,$(entry))/status)
+
+.PHONY: ci
+
+ci: $(CI_FIRST) lint test targets elab formal coverage mutants
 
 # ---- Housekeeping ----
 # Programs that the CI targets need, for the CI set-up.

@@ -10,18 +10,21 @@ fail() {
   exit 1
 }
 
-# ---- Block ----
+# ---- Block and step ----
 # acq runs every row of its table. trk runs the rows of the units listed in
-# its units.txt and reports the others as not run.
+# its units.txt and reports the others as not run. The steps are prepare,
+# run ID (one mutant, which make runs as a job of its own) and report. With
+# no step the three run in turn, the mutants one after another.
 BLOCK=${1:-acq}
+STEP=${2:-all}
 OUT=$(realpath -m "${BUILD_DIR:-build}/mutants")
 case $BLOCK in
   acq)
-    export TOP=${TOP:-pa_top} RTL_LIST=${RTL_LIST:-rtl/pa_rtl.f} FOLDER=dv/mutants PREFIX=M
+    TOP=${TOP:-pa_top} RTL_LIST=${RTL_LIST:-rtl/pa_rtl.f} FOLDER=dv/mutants PREFIX=M
     UNITS_FILE=
     ;;
   trk)
-    export TOP=${TOP:-pa_trk} RTL_LIST=${RTL_LIST:-rtl/pa_trk.f} FOLDER=dv/trk/mutants PREFIX=T
+    TOP=${TOP:-pa_trk} RTL_LIST=${RTL_LIST:-rtl/pa_trk.f} FOLDER=dv/trk/mutants PREFIX=T
     UNITS_FILE=$FOLDER/units.txt
     OUT=$OUT/trk
     ;;
@@ -30,37 +33,23 @@ case $BLOCK in
     ;;
 esac
 
-export VERILATOR=${VERILATOR:-verilator} MACRO_LIST=${MACRO_LIST:-rtl/pa_macros_sim.f}
-export LIMIT=${MUTANT_TIMEOUT:-900} OUT
-export TABLE=$FOLDER/mutants.tsv WAIVERS=$FOLDER/waivers.tsv
+VERILATOR=${VERILATOR:-verilator} MACRO_LIST=${MACRO_LIST:-rtl/pa_macros_sim.f}
+LIMIT=${MUTANT_TIMEOUT:-900}
+TABLE=$FOLDER/mutants.tsv WAIVERS=$FOLDER/waivers.tsv
 
 for tool in make git timeout "$VERILATOR" eqy sby; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
-test "$(head -n 1 "$TABLE")" = $'id\tunit\tfile\tline\tclass\told\tnew\ttest' || fail "$TABLE has an unexpected header"
-git ls-files --error-unmatch "$TABLE" > /dev/null 2>&1 && git diff --quiet HEAD -- "$TABLE" \
-  || fail "$TABLE differs from the last commit, and the table is committed before any run"
-awk -F'\t' '/^[^#]/ && $2 == "" { exit 1 }' "$WAIVERS" || fail "a waiver has no reason"
-test "$(grep -c "^$PREFIX" "$WAIVERS")" -le 2 || fail "more than two waivers"
-
-# ---- Units that run ----
-# One unit a line, with # comments. A listed unit must have rows.
-if [ -n "$UNITS_FILE" ]; then
-  test -f "$UNITS_FILE" || fail "$UNITS_FILE is missing"
-  units=" $(sed 's/#.*//' "$UNITS_FILE" | xargs) "
-  test "$units" != "  " || fail "$UNITS_FILE lists no unit"
-  for unit in $units; do
-    cut -f 2 "$TABLE" | grep -qx "$unit" || fail "$UNITS_FILE lists $unit, which has no rows in $TABLE"
-  done
-fi
 
 # ---- One mutant ----
-# Prints the id, the outcome and the test. A build error or a wall-clock
-# time-out is no kill, and a survivor with a proof in equivalent/ is run
-# against the unchanged file, which the copy keeps in original/.
+# Prints the id, the outcome and the test, and keeps the line in
+# OUT/ID.result. A build error or a wall-clock time-out is no kill. The run
+# ends at the first failed check, which decides the kill as the whole run
+# would. A survivor with a proof in equivalent/ is run against the unchanged
+# file, which the copy keeps in original/.
 mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$OUT/$1 code=0 result status
-  rm -rf "$copy" && mkdir -p "$copy/original/$(dirname "$file")"
+  rm -rf "$copy" "$OUT/$id.result" && mkdir -p "$copy/original/$(dirname "$file")"
   cp -r rtl dv tools Makefile "$copy/"
   cp "$file" "$copy/original/$file"
 
@@ -69,17 +58,18 @@ mutant() {
          match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; applied = 1 }
        { print }
        END { if (!applied) exit 1 }' "$file" > "$copy/$file"; then
-    echo "$id line-gone $test"
+    echo "$id line-gone $test" | tee "$OUT/$id.result"
     return
   fi
   if ! (cd "$copy" && "$VERILATOR" --lint-only -Wno-fatal --top-module "$TOP" -f "$RTL_LIST" -f "$MACRO_LIST") \
        > "$copy/build.log" 2>&1; then
-    echo "$id no-build $test"
+    echo "$id no-build $test" | tee "$OUT/$id.result"
     return
   fi
 
   timeout "$LIMIT" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory test \
-    TESTS="$test" BUILD_DIR=build TEST_TIMEOUT=$((LIMIT + 60)) > "$copy/make.log" 2>&1 || code=$?
+    TESTS="$test" BUILD_DIR=build TEST_TIMEOUT=$((LIMIT + 60)) STOP_AT_FIRST_ERROR=1 \
+    > "$copy/make.log" 2>&1 || code=$?
   result=$(cat "$copy/build/test/${test//:/.}/status" 2> /dev/null || echo none)
   case $code:$result in
     124:*) status=time-out ;;
@@ -98,41 +88,93 @@ mutant() {
   if [ "$status" = survived ] && grep -q "^$id"$'\t' "$WAIVERS"; then
     status=waived
   fi
-  echo "$id $status $test"
+  echo "$id $status $test" | tee "$OUT/$id.result"
 }
-export -f mutant
 
-# ---- Lines since the draw ----
+# ---- Table and lines since the draw ----
 # Edits made since a row was drawn move its line. Reverse blame from the
 # commit of the row gives the line's number now, or another commit where
-# the line has since changed, and then the line is gone (0). Rows of units
-# that do not run yet go straight to the results.
-mkdir -p "$OUT" && rm -rf "$OUT/jobs" "$OUT/results" "$OUT/$PREFIX"[0-9]*
-head=$(git rev-parse HEAD)
-row=1
-while IFS=$'\t' read -r id unit file line class old new test; do
-  row=$((row + 1))
-  if [ -n "$UNITS_FILE" ] && [[ $units != *" $unit "* ]]; then
-    echo "$id not-run $test" >> "$OUT/results"
-    continue
-  fi
-  drawn=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | cut -d' ' -f1 | head -n 1)
-  if [ "$drawn" != "$head" ] && [[ ! $drawn =~ ^0+$ ]]; then
-    read -r last now < <(git blame --porcelain --reverse "$drawn..HEAD" -L "$line,$line" -- "$file" | head -n 1 | cut -d' ' -f1,2)
-    [ "$last" = "$head" ] && line=$now || line=0
-  fi
-  printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done < <(tail -n +2 "$TABLE") > "$OUT/jobs"
+# the line has since changed, and then the line is gone (0). OUT/jobs holds
+# the rows that run, with their lines now, and rows of units that do not
+# run yet go straight to OUT/not-run.
+prepare() {
+  local units="" unit head row drawn last now id file line class old new test
+  test "$(head -n 1 "$TABLE")" = $'id\tunit\tfile\tline\tclass\told\tnew\ttest' || fail "$TABLE has an unexpected header"
+  git ls-files --error-unmatch "$TABLE" > /dev/null 2>&1 && git diff --quiet HEAD -- "$TABLE" \
+    || fail "$TABLE differs from the last commit, and the table is committed before any run"
+  awk -F'\t' '/^[^#]/ && $2 == "" { exit 1 }' "$WAIVERS" || fail "a waiver has no reason"
+  test "$(grep -c "^$PREFIX" "$WAIVERS")" -le 2 || fail "more than two waivers"
 
-# ---- Runs ----
-xargs -0 -r -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'mutant "$@"' _ < "$OUT/jobs" >> "$OUT/results"
-sort -o "$OUT/results" "$OUT/results"
-column -t "$OUT/results"
-rows=$(($(wc -l < "$TABLE") - 1))
-skipped=$(grep -c ' not-run ' "$OUT/results" || true)
-passed=$(grep -cE ' (killed|equivalent|waived) ' "$OUT/results" || true)
-echo "mutants: $BLOCK, $passed of $((rows - skipped)) killed, proved equivalent or waived"
-if [ "$skipped" -gt 0 ]; then
-  echo "mutants: $BLOCK, $skipped of $rows not run, because their units are not listed in $UNITS_FILE"
-fi
-test "$passed" -eq "$((rows - skipped))"
+  # One unit a line, with # comments. A listed unit must have rows.
+  if [ -n "$UNITS_FILE" ]; then
+    test -f "$UNITS_FILE" || fail "$UNITS_FILE is missing"
+    units=" $(sed 's/#.*//' "$UNITS_FILE" | xargs) "
+    test "$units" != "  " || fail "$UNITS_FILE lists no unit"
+    for unit in $units; do
+      cut -f 2 "$TABLE" | grep -qx "$unit" || fail "$UNITS_FILE lists $unit, which has no rows in $TABLE"
+    done
+  fi
+
+  mkdir -p "$OUT" && rm -rf "$OUT/jobs" "$OUT/not-run" "$OUT/results" "$OUT/$PREFIX"[0-9]*
+  touch "$OUT/not-run"
+  head=$(git rev-parse HEAD)
+  row=1
+  while IFS=$'\t' read -r id unit file line class old new test; do
+    row=$((row + 1))
+    if [ -n "$UNITS_FILE" ] && [[ $units != *" $unit "* ]]; then
+      echo "$id not-run $test" >> "$OUT/not-run"
+      continue
+    fi
+    drawn=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | cut -d' ' -f1 | head -n 1)
+    if [ "$drawn" != "$head" ] && [[ ! $drawn =~ ^0+$ ]]; then
+      read -r last now < <(git blame --porcelain --reverse "$drawn..HEAD" -L "$line,$line" -- "$file" | head -n 1 | cut -d' ' -f1,2)
+      [ "$last" = "$head" ] && line=$now || line=0
+    fi
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+  done < <(tail -n +2 "$TABLE") > "$OUT/jobs"
+}
+
+# ---- One run from the jobs ----
+run() {
+  local id=$1 job
+  test -f "$OUT/jobs" || fail "$OUT/jobs is missing, so the prepare step has not run"
+  grep -q "^$id not-run " "$OUT/not-run" && return
+  mapfile -d '' job < <(awk -F'\t' -v id="$id" '$1 == id { for (i = 1; i <= 6; i++) printf "%s%c", $i, 0 }' "$OUT/jobs")
+  test "${#job[@]}" -eq 6 || fail "$id is not a row of $TABLE"
+  mutant "${job[@]}"
+}
+
+# ---- Report ----
+# Every row of the table needs a result from this build.
+report() {
+  local rows skipped passed id
+  rows=$(($(wc -l < "$TABLE") - 1))
+  cp "$OUT/not-run" "$OUT/results"
+  for id in $(cut -f 1 "$OUT/jobs"); do
+    cat "$OUT/$id.result" 2> /dev/null || echo "$id missing"
+  done >> "$OUT/results"
+  sort -o "$OUT/results" "$OUT/results"
+  column -t "$OUT/results"
+  test "$(wc -l < "$OUT/results")" -eq "$rows" || fail "$OUT/results does not hold every row of $TABLE"
+  skipped=$(grep -c ' not-run ' "$OUT/results" || true)
+  passed=$(grep -cE ' (killed|equivalent|waived) ' "$OUT/results" || true)
+  echo "mutants: $BLOCK, $passed of $((rows - skipped)) killed, proved equivalent or waived"
+  if [ "$skipped" -gt 0 ]; then
+    echo "mutants: $BLOCK, $skipped of $rows not run, because their units are not listed in $UNITS_FILE"
+  fi
+  test "$passed" -eq "$((rows - skipped))"
+}
+
+case $STEP in
+  prepare) prepare ;;
+  run) run "${3:?run needs a mutant id}" ;;
+  report) report ;;
+  all)
+    prepare
+    for id in $(cut -f 1 "$OUT/jobs"); do
+      run "$id"
+    done
+    report
+    ;;
+  *) fail "unknown step $STEP (prepare, run ID or report)" ;;
+esac

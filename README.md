@@ -185,17 +185,20 @@ target that measured it, and the limits are the specification's.
 The test command, which continuous integration runs, is
 
 ```
-make lint && make -j"$(nproc)" test && make -j"$(nproc)" targets && make elab formal coverage mutants
+make -j"$(nproc)" ci
 ```
 
-It lints both builds of the acquisition engine and the tracker with Verilator
-and slang, and runs every unit and top-level test of `dv/tests.mk`,
-`dv/unit/*/tests.mk`, `dv/trk/tests.mk` and `dv/trk/unit/*/tests.mk` with the
-simulator. It runs the 40 detection and implementation-loss trials of the
-acquisition engine and the tracker's loss, combining-gain and closed-loop
-trials, checks both elaborated designs for latches, loops and undriven or
-multiply driven nets, runs the acquisition engine's proofs, measures its line
-and branch coverage and runs the mutants of `dv/mutants/mutants.tsv` and
+The target `ci` runs the targets `lint`, `test`, `targets`, `elab`, `formal`,
+`coverage` and `mutants` in one make, so that all of their runs share the job
+slots, and it starts the longest runs first. It lints both builds of the
+acquisition engine and the tracker with Verilator and slang, and runs every
+unit and top-level test of `dv/tests.mk`, `dv/unit/*/tests.mk`,
+`dv/trk/tests.mk` and `dv/trk/unit/*/tests.mk` with the simulator. It runs the
+40 detection and implementation-loss trials of the acquisition engine and the
+tracker's loss, combining-gain and closed-loop trials, checks both elaborated
+designs for latches, loops and undriven or multiply driven nets, runs the
+proofs of `formal/`, measures the acquisition engine's line and branch
+coverage and runs the mutants of `dv/mutants/mutants.tsv` and
 `dv/trk/mutants/mutants.tsv`. Further targets are `synth`, `gl` and `pnr`,
 which need the ASAP7 platform of the layout flow and run outside continuous
 integration. `make synth` synthesizes both blocks. `make gl` runs the
