@@ -32,6 +32,7 @@ module tb_trk;
 
   // ---- Tests ----
   `include "pa_trk_tb_tests.svh"
+  `include "pa_trk_tb_coverage.svh"
 
   // ---- Test selection ----
   initial begin
@@ -60,6 +61,7 @@ module tb_trk;
              scoreboard.worst_latency, scoreboard.latency_limit);
     $display("INFO    %0d commands, %0d refusals, %0d cycles simulated", scoreboard.commands,
              scoreboard.refusals, cycle);
+    sample_coverage();
     if (pa_tb_log::errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
