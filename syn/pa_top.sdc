@@ -39,7 +39,8 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # fast corner and 35 ps at the slow one, so the virtual clock takes each
 # figure as a range of 20 ps either way at the fast corner and 40 ps at the
 # slow one, with every check on the pessimistic side of the range. Each
-# block takes the figures of its unit with the deepest tree.
+# block takes the figures of its unit with the deepest tree, pa_fft in pa_top
+# and the channel memory in pa_trk.
 set insertion_delays {
   pa_frontend_unit     { 70 135}
   pa_code_unit         { 95 180}
@@ -49,14 +50,14 @@ set insertion_delays {
   pa_peak_unit         { 80 155}
   pa_ctrl_unit         { 85 165}
   pa_top               {140 255}
-  pa_trk_input_unit    {100 190}
-  pa_trk_lane_unit     {100 190}
-  pa_trk_chanmem_unit  {100 190}
-  pa_trk_code_unit     {100 190}
-  pa_trk_comb_unit     {100 190}
-  pa_trk_record_unit   {100 190}
-  pa_trk_ctrl_unit     {100 190}
-  pa_trk               {100 190}
+  pa_trk_input_unit    { 85 180}
+  pa_trk_lane_unit     { 75 155}
+  pa_trk_chanmem_unit  {135 265}
+  pa_trk_code_unit     {125 250}
+  pa_trk_comb_unit     { 60 110}
+  pa_trk_record_unit   { 55 100}
+  pa_trk_ctrl_unit     { 65 130}
+  pa_trk               {135 265}
 }
 set insertion_spread 20.0
 
@@ -166,8 +167,14 @@ if {![string match pa_trk* $design]} {
   # pa_trk units
   # ==========================================================================
 
+  # A registered output of a tracker unit gets 500 ps. Most of these buses
+  # join one unit to the twelve lanes or the three channel memories across
+  # the block, and in the unit layouts a flop took up to 340 ps to reach its
+  # pin on the edge of a die with thousands of pins.
+  set across 500.0
+
   # pa_trk_input to lanes, channel memories and pa_trk_ctrl: schedule
-  boundary $registered {sched_*}
+  boundary $across {sched_*}
 
   # pa_trk_chanmem to lanes: load. The state and configuration come from the
   # register-file macros through one gate, and the lane decodes some fields
@@ -175,10 +182,10 @@ if {![string match pa_trk* $design]} {
   boundary 900.0 {chan_load*}
 
   # Lanes to pa_trk_chanmem: state, started and missed
-  boundary $registered {chan_state* chan_started* chan_missed*}
+  boundary $across {chan_state* chan_started* chan_missed*}
 
   # Lanes to pa_trk_code: fetch requests
-  boundary 400.0 {fetch_req* fetch_addr*}
+  boundary $across {fetch_req* fetch_addr*}
 
   # pa_trk_code to lanes: grant. The arbiter grants from the requests in the
   # same cycle, and the lane clears its request register on the grant, so
@@ -189,32 +196,37 @@ if {![string match pa_trk* $design]} {
   boundary 900.0 {fetch_rvalid* fetch_rsource* fetch_rdata*}
 
   # Lanes to pa_trk_comb: dumps; pa_trk_comb to lanes: take
-  boundary $registered {dump_valid* dump_data* dump_take*}
+  boundary $across {dump_valid* dump_data* dump_take*}
 
-  # pa_trk_comb to pa_trk_record: records
-  boundary $registered {record_*}
+  # pa_trk_comb to pa_trk_record: records. The record words are picked from
+  # the combiner's result registers by a mux.
+  boundary 600.0 {record_*}
 
-  # pa_trk_record to pa_trk_ctrl: head record, count, lost mask and overflow
+  # pa_trk_record to pa_trk_ctrl: head record, count, lost mask and overflow.
+  # The head comes from the FIFO macro and the count from a pointer compare,
+  # and pa_trk_ctrl feeds both to its read mux and pop decision.
   boundary 900.0 {head_valid head_data* head_count* head_lost* head_overflow}
 
-  # pa_trk_ctrl to pa_trk_record: pop and lost clear
+  # pa_trk_ctrl to pa_trk_record: pop and lost clear. The pop decision reads
+  # the head valid flag, so this allowance covers the head allowance.
   boundary 1300.0 {head_pop lost_clear*}
 
   # pa_trk_ctrl to pa_trk_code: host accesses; pa_trk_code to pa_trk_ctrl:
-  # acknowledge and read data
-  boundary $registered {hostcode_req hostcode_write hostcode_addr* hostcode_wdata*}
+  # acknowledge and read data from the code RAM macros
+  boundary $across {hostcode_req hostcode_write hostcode_addr* hostcode_wdata*}
   boundary 900.0 {hostcode_ack hostcode_rdata*}
 
   # pa_trk_ctrl to pa_trk_chanmem: configuration accesses and commands
-  boundary $registered {cfg_req* cfg_write* cfg_fetch* cfg_channel* cfg_word* cfg_wdata* cfg_cmd*}
+  boundary $across {cfg_req* cfg_write* cfg_fetch* cfg_channel* cfg_word* cfg_wdata* cfg_cmd*}
 
   # pa_trk_chanmem to pa_trk_ctrl: acknowledge, read data, fetched
   # configuration and events. The read data is a word of the macro row
-  # picked by the word address from pa_trk_ctrl.
-  boundary 900.0 {cfg_ack* cfg_rdata* cfg_config* cfg_event*}
+  # picked by the word address from pa_trk_ctrl in the same cycle, so this
+  # allowance covers the address allowance and the word mux.
+  boundary 1100.0 {cfg_ack* cfg_rdata* cfg_config* cfg_event*}
 
   # pa_trk_ctrl to lanes: code family table
-  boundary $registered {families*}
+  boundary $across {families*}
 }
 
 # ---- Block ports ----
