@@ -255,6 +255,38 @@ acquisition engine. One test runs with
 simulate between 35,000 and 16 million cycles each, and the tracker
 simulates about 50,000 cycles a second with its checkers bound.
 
+4.1 Gate-level runs
+-------------------
+
+``make gl`` synthesizes pa_trk and runs its netlist in the gate-level
+testbench ``dv/trk/gl/tb_trk_gl.sv``, beside the runs of the acquisition
+engine. The testbench sees only the ports of pa_trk and shares the harness,
+host, plant, model and scoreboard of the top-level testbench. The netlist runs
+with the ASAP7 cell models without timing, and every flop and macro word
+starts unknown. The bound checkers are not part of these runs, because the
+netlist keeps no unit hierarchy. In both tests pready, pslverr and irq must
+be known at every rising edge after reset, pready must be low in reset after
+the first reset edge, and a read that returns an unknown bit fails.
+
+The runs are given in the following table. The times are the wall-clock
+times of the simulator alone, as the targets print them, from one run of
+``make gl`` on a shared machine with a load average of 25 to 35 on eight
+cores. That whole run, with the synthesis of all three netlists at
+THREADS=3, took 23 minutes.
+
+========= ============ ========================================================== ========= ======
+Test      Target       Stimulus and checks                                        Cycles    Time
+========= ============ ========================================================== ========= ======
+x_start   gl-reset     reset from unknown values, ID read in the first cycle      4,222     18 s
+                       after reset, the state masks, STATUS, THRESHOLD,
+                       IRQ_ENABLE, IRQ_STATUS and ERROR zero, the record head of
+                       the empty FIFO and all 768 channel words zero, irq low
+                       after 1,000 idle cycles
+smoke     gl-test      the top-level test smoke unchanged, a C/A channel on port  1,238,829 755 s
+                       0 and an E5a channel with combining on port 1, 6 records
+                       compared bit for bit with the model
+========= ============ ========================================================== ========= ======
+
 5 Not yet covered
 =================
 
@@ -267,4 +299,4 @@ The following are not covered by any test:
 * line, branch and cover-point coverage of the tracker, which ``make
   coverage`` does not yet measure;
 * proofs of the invariants of section 2 that section 2.1 does not list;
-* the gate-level and layout runs of the tracker.
+* the layout runs of the tracker.
