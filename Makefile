@@ -368,20 +368,21 @@ mutants: $(MUTANT_RESULTS)
 # ---- Continuous integration ----
 # Every check of CI in one make, so that one pool of job slots serves all of
 # them and no stage waits for the last run of the one before. The tracker's
-# trials and the longest tests, longest first by their measured run times,
-# are listed ahead of the rest so that they start first.
-CI_LONG_TESTS := trk:long_interval:1:default trk:acc_saturation:1:default \
-                 trk:mixed48:1:default trk:mixed48:2:default trk:memory_start:1:default \
-                 trk:random_traffic:1:default trk:signal_e1:1:default \
-                 trk:random_traffic:3:default trk:smoke:2:default trk:random_traffic:2:default \
-                 trk_lane:saturation:19:default trk:reset:1:default \
-                 top:tiered_e1:1:default top:tiered_e1:2:default
+# trials and the longest tests, longest first by their measured CPU times,
+# are listed ahead of the rest so that they start first. Coverage follows
+# them, because its builds and runs go one phase after another inside one
+# job, and then the proofs and mutants, which take longer than most tests.
+CI_LONG_TESTS := trk:acc_saturation:1:default trk:long_interval:1:default \
+                 trk:mixed48:2:default trk:mixed48:1:default trk:memory_start:1:default \
+                 top:tiered_e1:1:default trk:random_traffic:1:default \
+                 trk:random_traffic:2:default top:tiered_e1:2:default trk:signal_e1:1:default \
+                 trk:random_traffic:3:default
 CI_FIRST      := $(TRK_TARGET_STATUS) \
                  $(foreach entry,$(filter $(TESTS),$(CI_LONG_TESTS)),$(TEST_DIR)/$(call test_name,$(entry))/status)
 
 .PHONY: ci
 
-ci: $(CI_FIRST) lint test targets elab formal coverage mutants
+ci: $(CI_FIRST) lint coverage formal mutants targets test elab
 
 # ---- Housekeeping ----
 # Programs that the CI targets need, for the CI set-up.
