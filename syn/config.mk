@@ -61,9 +61,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 30
 
 # Hold repair after the clock tree may add as many buffers as there are
-# cells. The flow's own repair stops at 20 %, and the enabled flops of a
-# tracker lane, whose hold path runs from the output through the enable mux
-# back to the input, and its load ports take about half as many buffers as
-# the lane has cells (see repair_hold.tcl).
+# cells. The flow's own repair stops at 20 %, and a tracker lane and the
+# record FIFO need about half as many hold buffers as they have cells
+# (see repair_hold.tcl).
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl
