@@ -313,14 +313,36 @@ pnr: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/flow.done)
 equivalence: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/equivalence/passed)
 
 # ---- Coverage, formal proofs and mutants ----
-# Each runs a script of the project, which must exist. Every proof and every
-# mutant is a make job of its own, so that they share the job slots with the
-# tests, and the script reports once all have run.
+# Each runs a script of the project, which must exist. Every coverage build
+# and run, every proof and every mutant is a make job of its own, so that
+# they share the job slots with the tests, and each script reports once all
+# of its jobs have run.
 export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN
 
-coverage:
+# Coverage prepares its folder and list once, builds one model for each
+# testbench and build, and runs each test on its model.
+COVERAGE_DIR    := $(BUILD_DIR)/coverage
+COVERAGE_MODELS := $(sort $(foreach entry,$(TESTS),$(call test_field,$(entry),1).$(call test_field,$(entry),4)))
+COVERAGE_RUNS   := $(foreach entry,$(TESTS),$(COVERAGE_DIR)/data/$(call test_name,$(entry)).status)
+
+$(COVERAGE_DIR)/tests: FORCE
+	@$(call require_files,scripts/coverage.sh)
+	@bash scripts/coverage.sh prepare
+
+# $(call coverage_rules,TESTBENCH,BUILD)
+define coverage_rules
+$(COVERAGE_DIR)/$(1).$(2).status: $(COVERAGE_DIR)/tests
+	@bash scripts/coverage.sh build $(1) $(2) $(call tb_params,$(1),$(2))
+
+$(foreach entry,$(filter $(1):%:$(2),$(TESTS)),$(COVERAGE_DIR)/data/$(call test_name,$(entry)).status): $(COVERAGE_DIR)/$(1).$(2).status
+	@bash scripts/coverage.sh run $$(subst .,:,$$(basename $$(@F)))
+endef
+
+$(foreach model,$(COVERAGE_MODELS),$(eval $(call coverage_rules,$(basename $(model)),$(patsubst .%,%,$(suffix $(model))))))
+
+coverage: $(COVERAGE_RUNS)
 	@$(call require_files,scripts/$@.sh)
-	bash scripts/$@.sh
+	@bash scripts/$@.sh report
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 PROOFS     := $(basename $(notdir $(wildcard formal/*.sby)))
@@ -367,22 +389,23 @@ mutants: $(MUTANT_RESULTS)
 
 # ---- Continuous integration ----
 # Every check of CI in one make, so that one pool of job slots serves all of
-# them and no stage waits for the last run of the one before. The tracker's
-# trials and the longest tests, longest first by their measured CPU times,
-# are listed ahead of the rest so that they start first. Coverage follows
-# them, because its builds and runs go one phase after another inside one
-# job, and then the proofs and mutants, which take longer than most tests.
+# them and no stage waits for the last run of the one before. The longest
+# jobs start first: the coverage model of the tracker's testbench, whose
+# runs wait for it, the tracker's trials, the coverage models of the top
+# testbench and the longest tests, the tests by their measured CPU times.
+# The proofs and mutants follow, which take longer than most tests.
 CI_LONG_TESTS := trk:acc_saturation:1:default trk:long_interval:1:default \
                  trk:mixed48:2:default trk:mixed48:1:default trk:memory_start:1:default \
                  top:tiered_e1:1:default trk:random_traffic:1:default \
                  trk:random_traffic:2:default top:tiered_e1:2:default trk:signal_e1:1:default \
                  trk:random_traffic:3:default
-CI_FIRST      := $(TRK_TARGET_STATUS) \
+CI_FIRST      := $(COVERAGE_DIR)/trk.default.status $(TRK_TARGET_STATUS) \
+                 $(COVERAGE_DIR)/top.default.status $(COVERAGE_DIR)/top.minimal.status \
                  $(foreach entry,$(filter $(TESTS),$(CI_LONG_TESTS)),$(TEST_DIR)/$(call test_name,$(entry))/status)
 
 .PHONY: ci
 
-ci: $(CI_FIRST) lint coverage formal mutants targets test elab
+ci: $(CI_FIRST) lint formal mutants coverage targets test elab
 
 # ---- Housekeeping ----
 # Programs that the CI targets need, for the CI set-up.

@@ -19,16 +19,6 @@ for tool in "$VERILATOR" verilator_coverage lcov; do
 done
 test -f "$SETTINGS" || { echo "error: $SETTINGS is missing" >&2; exit 1; }
 
-# Exclusions are kept in the settings file only
-if grep -rn 'coverage_off' rtl/; then
-  echo "error: coverage pragma in rtl/" >&2
-  exit 1
-fi
-
-rm -rf "$OUT" && mkdir -p "$OUT/data"
-make -s --no-print-directory print-tests > "$OUT/tests"
-test -s "$OUT/tests" || { echo "error: no tests are listed" >&2; exit 1; }
-
 # CPU seconds of a step, user and system
 cpu_seconds() {
   awk -v user="$1" -v kernel="$2" 'BEGIN { printf "%.1f", user + kernel }'
@@ -52,7 +42,7 @@ build() {
     echo "built $testbench.$build $(cpu_seconds $seconds) s"
   else
     echo "error: build of $testbench.$build failed, see $OUT/$testbench.$build.log"
-  fi
+  fi | tee "$OUT/$testbench.$build.status"
 }
 
 # ---- Runs ----
@@ -68,18 +58,73 @@ run() {
   else
     rm -f "$name.dat"
     echo "error: $entry failed, see $name.log"
-  fi
+  fi | tee "$name.status"
 }
 export -f cpu_seconds build run
+
+# ---- Steps ----
+# prepare, build TESTBENCH BUILD [PARAMETER...], run ENTRY and report, which
+# make runs as jobs of their own. With no step, all of them run in turn, the
+# builds and runs COVERAGE_JOBS at a time.
+prepare() {
+  # Exclusions are kept in the settings file only
+  if grep -rn 'coverage_off' rtl/; then
+    echo "error: coverage pragma in rtl/" >&2
+    exit 1
+  fi
+  rm -rf "$OUT" && mkdir -p "$OUT/data"
+  make -s --no-print-directory print-tests > "$OUT/tests"
+  test -s "$OUT/tests" || { echo "error: no tests are listed" >&2; exit 1; }
+}
 
 # The tracker's models and runs are listed first, because they take longest.
 tracker_first() {
   awk '/^trk/ { print; next } { rest[++n] = $0 } END { for (i = 1; i <= n; i++) print rest[i] }'
 }
-awk '{ split($1, field, ":"); $1 = field[1] " " field[4]; print }' "$OUT/tests" | sort -u | tracker_first \
-  | xargs -d '\n' -P "$JOBS" -I{} bash -c 'build {}' | tee "$OUT/status"
-cut -d' ' -f1 "$OUT/tests" | tracker_first \
-  | xargs -P "$JOBS" -I{} bash -c 'run {}' | tee -a "$OUT/status"
+
+case ${1:-all} in
+  prepare)
+    prepare
+    exit 0
+    ;;
+  build)
+    test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare step has not run" >&2; exit 1; }
+    shift
+    build "$@"
+    exit 0
+    ;;
+  run)
+    test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare step has not run" >&2; exit 1; }
+    run "${2:?run needs a test entry}"
+    exit 0
+    ;;
+  report) ;;
+  all)
+    prepare
+    awk '{ split($1, field, ":"); $1 = field[1] " " field[4]; print }' "$OUT/tests" | sort -u | tracker_first \
+      | xargs -d '\n' -P "$JOBS" -I{} bash -c 'build {}'
+    cut -d' ' -f1 "$OUT/tests" | tracker_first \
+      | xargs -P "$JOBS" -I{} bash -c 'run {}'
+    ;;
+  *)
+    echo "error: unknown step $1 (prepare, build, run or report)" >&2
+    exit 1
+    ;;
+esac
+
+# ---- Report ----
+# Every model and every run of the list must have left its status line.
+test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare step has not run" >&2; exit 1; }
+{
+  awk '{ split($1, field, ":"); print field[1] "." field[4] }' "$OUT/tests" | sort -u \
+    | while read -r model; do
+        cat "$OUT/$model.status" 2> /dev/null || echo "error: no build of $model"
+      done
+  cut -d' ' -f1 "$OUT/tests" | while read -r entry; do
+    cat "$OUT/data/${entry//:/.}.status" 2> /dev/null || echo "error: no run of $entry"
+  done
+} > "$OUT/status"
+grep '^error' "$OUT/status" || true
 
 # ---- CPU time ----
 awk '$1 == "built" || $1 == "pass" { block = ($2 ~ /^trk/) ? "tracker" : "acquisition"
