@@ -61,8 +61,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 30
 
 # Hold repair after the clock tree may add as many buffers as there are
-# cells. The flow's own repair stops at 20 %, and a tracker lane and the
-# record FIFO need about half as many hold buffers as they have cells
-# (see repair_hold.tcl).
+# cells. The flow's own repair stops at 20 %, which pa_fft, pa_peak, pa_ctrl
+# and the tracker's input unit, lane and record FIFO pass (see
+# repair_hold.tcl).
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl
