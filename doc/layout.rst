@@ -38,13 +38,20 @@ not see. ``UNITS`` and ``LAYOUT_BUILD`` select units and builds, for example
 2 Clock and corners
 ===================
 
-The clock ``clk`` has a period of 2,444 ps (409.2 MHz) and an uncertainty of
-50 ps, which applies to setup and to hold. Timing closes at the slow corner
-(WC, the SS Liberty views of the regular-Vt cells) and is also checked at the
-fast corner (BC, the FF views). After routing, ``syn/signoff.tcl`` times the
-layout again at both corners on the extracted parasitics and fails on negative
-setup or hold slack, on a signal net without wires or on a violation in the
-router's DRC report.
+The clock ``clk`` has a period of 2,444 ps (409.2 MHz). Setup is checked with
+an uncertainty of 50 ps and hold with one of 20 ps. The hold uncertainty
+stands for the skew that the clock tree of the assembled block can add
+between the two ends of a path. It is taken as the spread of a unit's median
+insertion delay from one layout to the next at the fast corner, where hold
+binds (20 ps, section 3.1). The hold lost between estimated and extracted
+parasitics is left to the repair margin of section 4 and is not part of the
+uncertainty.
+
+Timing closes at the slow corner (WC, the SS Liberty views of the regular-Vt
+cells) and is also checked at the fast corner (BC, the FF views). After
+routing, ``syn/signoff.tcl`` times the layout again at both corners on the
+extracted parasitics and fails on negative setup or hold slack, on a signal
+net without wires or on a violation in the router's DRC report.
 
 3 Port timing
 =============
@@ -79,14 +86,19 @@ sign-off prints them (``make pnr``, lines ``insertion_median``).
 Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
              BC (ps)   WC (ps)   BC (ps)   WC (ps)   BC (ps)   WC (ps)
 ===========  ========  ========  ========  ========  ========  ========
-pa_frontend        70       135      71.4     141.4      70.1     138.8
-pa_code            95       180     111.7     214.4     100.7     202.2
-pa_mf             125       240     139.0     259.8
-pa_fft            140       255     125.1     225.0
-pa_nc             110       205      99.7     186.6
-pa_peak            80       155      81.9     162.6
-pa_ctrl            85       165      85.1     155.6      80.6     153.6
+pa_frontend        70       135      63.9     124.0      68.2     134.6
+pa_code            95       180     103.8     205.5     105.8     208.4
+pa_mf             125       240     111.1     207.2
+pa_fft            140       255     119.0     215.1
+pa_nc             110       205      90.0     165.0
+pa_peak            80       155      77.7     155.0
+pa_ctrl            85       165      85.3     171.5      75.7     149.1
 ===========  ========  ========  ========  ========  ========  ========
+
+The medians moved from those of the layouts made before hold had its own
+uncertainty, by up to 40 ps at the slow corner. pa_fft at the fast corner lies 21.0 ps below its assumed figure, 1.0 ps outside the
+range, and pa_nc lies on the edge of the range at both corners. The sign-off
+passes with the assumed figures, and they have not been set again.
 
 3.2 Boundary budgets
 --------------------
@@ -94,16 +106,17 @@ pa_ctrl            85       165      85.1     155.6      80.6     153.6
 Each boundary between two units has one allowance, the time from the clock
 pin of the driving flop to the port. The receiving unit takes the allowance
 as its maximum input delay, and the driving unit takes the period less the
-uncertainty less the allowance as its maximum output delay. The driver's share
-and the receiver's share of a boundary therefore add up to exactly the
-period less the uncertainty (2,394 ps). A registered output needs only the
-flop's clock-to-output time and the wire to the neighbour, so its allowance is
-300 ps and the receiver keeps 2,094 ps for the logic before its first flop.
+setup uncertainty less the allowance as its maximum output delay. The
+driver's share and the receiver's share of a boundary therefore add up to
+exactly the period less the setup uncertainty (2,394 ps). A registered
+output needs only the flop's clock-to-output time and the wire to the
+neighbour, so its allowance is 300 ps and the receiver keeps 2,094 ps for the
+logic before its first flop.
 
-For hold, the receiving unit carries the uncertainty of the boundary. Its
-minimum input delay is 25 ps, just below the clock-to-output time of the
+For hold, the receiving unit carries the hold uncertainty of the boundary.
+Its minimum input delay is 25 ps, just below the clock-to-output time of the
 library's flops at the fast corner, and the driving unit must only deliver
-that time, so its minimum output delay is 25 ps (the uncertainty less
+that time, so its minimum output delay is -5 ps (the hold uncertainty less
 25 ps). The ports of pa_top itself meet the surrounding chip, which gets 30 %
 of the period on each side, and whose flops are assumed to have no hold
 margin of their own.
@@ -164,24 +177,33 @@ those of the table above.
 The APB completer also answers ``pslverr`` from logic in the access phase, a
 path between two ports of pa_top that stays inside pa_ctrl.
 
-All three close with margin at the slow corner. The sign-off logs of ``make
-pnr`` (worst port paths) give the following slack. The head of the FIFO leaves
-pa_peak with 211 ps to spare within its 900 ps, and in pa_ctrl the worst path
-from an input, into the read data register, keeps 502 ps. The pop leaves
-pa_ctrl with 128 ps to spare, and the pop paths of pa_peak are not among its
-twelve worst input paths, which keep at least 380 ps. ``irq`` keeps 381 ps.
+All three close with margin at the slow corner. The sign-off timing of the
+default build's layouts (``make pnr``) gives the following slack. The head
+of the FIFO leaves pa_peak with 217.8 ps to spare within its 900 ps, and in
+pa_ctrl the worst path from the head and count, into the read data register,
+keeps 708.5 ps. The pop leaves pa_ctrl with 119.4 ps to spare and the worst
+pop path in pa_peak keeps 785.0 ps. ``irq`` keeps 507.4 ps.
 
 4 Repair settings
 =================
 
 The stock flow runs with the settings of ``syn/config.mk``. Hold is repaired
-to a margin of 35 ps on estimated wires and clock trees, because the
-extracted layout after detailed routing loses up to about 30 ps of hold at
-the fast corner, most of it in the clock tree. The 50 ps hold
-uncertainty on the delay lines of pa_fft and on the flop-to-flop paths at the
-ports needs more hold buffers than the 20 % of the cells at which the flow's
-own repair stops, so ``syn/repair_hold.tcl`` repairs hold once more after
-the clock tree with a limit of 100 %, as many buffers as there are cells.
+to a margin of 30 ps beyond the hold uncertainty on estimated wires and
+clock trees, because the extracted layout after detailed routing loses up to
+about 30 ps of hold at the fast corner, most of it in the clock tree. Every
+flop-to-flop path of a unit is therefore repaired to 50 ps of hold slack in
+the estimate, where it was 85 ps while hold took the setup uncertainty.
+
+Seven of the layouts need more hold buffers than the 20 % of the cells at
+which the flow's own repair stops (pa_fft, pa_peak, pa_ctrl of both builds,
+and the tracker's input unit, lane and record FIFO), so
+``syn/repair_hold.tcl`` repairs hold once more after the clock tree with a
+limit of 100 %, as many buffers as there are cells.
+
+The pins of a unit take two layers a side (M4 and M6 on the left and right
+edges, M5 and M7 on the top and bottom) at one track apart. A tracker channel
+memory has about 10,000 ports and a lane about 3,500, more than one layer a
+side holds at the default spacing on dies of their size.
 
 5 Results
 =========
@@ -190,38 +212,45 @@ The results below were measured by ``make pnr``, which prints them at its end
 from the sign-off log and the equivalence checker's log of each unit. Each
 slack is the worst over all paths at that corner. Cells are the standard
 cells without fill, decap and tap cells, and macros the memory macros. The
-layout time is the wall time of the flow and the sign-off of one unit, on
-three threads with two units running at once. The cells include the hold
-buffers, which are numerous because the 50 ps hold uncertainty applies to
-every flop-to-flop path. pa_frontend was laid out last, after its input index
-counter became a module of its own, on four threads beside other jobs, and
-its layout time reflects that.
+cell area is the area of those cells in the router's cell report. Hold
+buffers are those that the flow's hold repair inserted, which the cells
+include. The layout time is the wall time of the flow and the sign-off of one
+unit, on three threads with two units running at once on a shared machine.
 
 The following table gives the results of the default build.
 
-===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
-             WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
-===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-pa_frontend     16.7    207.8     74.5     29.1         0    0  proved        14,494       0    90 s
-pa_code         91.9    258.2     79.7     25.7         0    0  proved        17,541       4    45 s
-pa_mf           87.3    280.0     60.9     20.3         0    0  proved        50,900      45    75 s
-pa_fft          56.5    272.0     85.3     11.5         0    0  proved        30,716       4    57 s
-pa_nc           30.2    247.4     94.8     12.5         0    0  proved         8,076       4    44 s
-pa_peak         92.0    251.8     65.0     24.5         0    0  proved        26,429       0    45 s
-pa_ctrl         17.8    213.1    103.4     23.2         0    0  proved        32,104       0    46 s
-===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+=============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
+Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
+                WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
+=============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
+pa_frontend        72.1   231.8    36.9    26.1        0   0 proved       10,900    1,388.3   1,484      0  255 s
+pa_code            98.1   261.6    52.0    18.6        0   0 proved       12,309    1,583.6   2,315      4  256 s
+pa_mf              88.2   285.8    57.3    15.7        0   0 proved       47,531    5,832.6   7,744     45  424 s
+pa_fft             93.4   291.3    74.6    11.6        0   0 proved       22,533    2,587.1   9,126      4  296 s
+pa_nc              61.2   257.8    74.1     7.1        0   0 proved        6,333      752.1   1,794      4  215 s
+pa_peak            98.5   256.7    53.5    20.4        0   0 proved       18,494    2,404.1   3,454      0  233 s
+pa_ctrl            58.3   225.4    59.2    21.0        0   0 proved       23,053    2,942.2   4,161      0  272 s
+=============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The following table gives the results of the minimal build.
 
-===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-Unit         Setup    Setup    Hold     Hold     Unrouted  DRC  Equivalence  Cells    Macros  Layout
-             WC (ps)  BC (ps)  WC (ps)  BC (ps)  nets                                         time
-===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
-pa_frontend     18.1    212.1     75.0     30.4         0    0  proved        13,614       0    98 s
-pa_code         73.7    251.9     87.8     27.9         0    0  proved        17,481       4    38 s
-pa_ctrl         23.6    186.0     80.9     28.3         0    0  proved        27,633       0    46 s
-===========  =======  =======  =======  =======  ========  ===  ===========  =======  ======  ======
+=============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
+Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
+                WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
+=============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
+pa_frontend        89.4   241.6    42.2    25.0        0   0 proved       10,302    1,325.4   1,323      0  222 s
+pa_code            93.5   260.0    59.6    20.3        0   0 proved       12,241    1,578.6   2,281      4  211 s
+pa_ctrl            73.0   207.4    48.6    23.1        0   0 proved       20,078    2,596.7   4,075      0  236 s
+=============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
+
+The default build holds two front ends and the minimal build one, so the
+units of the default build add up to 18,878.3 µm² of standard cells with
+31,562 hold buffers, and those of the minimal build to 17,076.6 µm² with
+29,797 hold buffers. Counting each unit once, the seven layouts of the
+default build hold 141,153 cells, where they held 180,260 while hold was
+checked with the setup uncertainty of 50 ps and repaired to a margin of
+35 ps.
 
 Every routed netlist is proved equal to the RTL of its wrapper, with the
 memory macros compared at their pins.
+
