@@ -118,10 +118,10 @@ test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare ste
 {
   awk '{ split($1, field, ":"); print field[1] "." field[4] }' "$OUT/tests" | sort -u \
     | while read -r model; do
-        cat "$OUT/$model.status" 2> /dev/null || echo "error: no build of $model"
+        if [ -s "$OUT/$model.status" ]; then cat "$OUT/$model.status"; else echo "error: no build of $model"; fi
       done
   cut -d' ' -f1 "$OUT/tests" | while read -r entry; do
-    cat "$OUT/data/${entry//:/.}.status" 2> /dev/null || echo "error: no run of $entry"
+    if [ -s "$OUT/data/${entry//:/.}.status" ]; then cat "$OUT/data/${entry//:/.}.status"; else echo "error: no run of $entry"; fi
   done
 } > "$OUT/status"
 grep '^error' "$OUT/status" || true
