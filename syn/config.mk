@@ -53,16 +53,22 @@ export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # ---- Timing repair ----
-# Repair works on wires and clock trees estimated before detailed routing,
-# and the extracted layout loses up to about 30 ps of hold at the fast
-# corner, most of it in the clock tree. Hold is therefore repaired to a
-# margin of 30 ps beyond the hold uncertainty of the SDC, which covers the
-# spread of the insertion delays and nothing of this loss.
+# Repair works on estimated wires and clock trees, after the clock tree and
+# again after global routing, and the extracted layout loses hold against
+# both estimates. In the fourteen unit layouts repaired to 30 ps, the paths
+# left within 10 ps of the margin lost at most 23.1 ps of hold at the fast
+# corner from the estimate after the clock tree and 26.5 ps from the one
+# after global routing, on flop-to-output paths of pa_nc and pa_trk_code.
+# Flop-to-flop paths lost at most 24.1 ps and input paths 1.5 ps. At the
+# slow corner only input paths came that close, and they lost at most
+# 4.1 ps. Paths into the macros lost up to 74.6 ps, but none of them sat
+# within 10 ps of the margin. Hold is therefore repaired to a margin of 30 ps
+# beyond the hold uncertainty of the SDC, the worst loss seen near the margin
+# and 3.5 ps to spare.
 export HOLD_SLACK_MARGIN = 30
 
 # Hold repair after the clock tree may add as many buffers as there are
-# cells. The flow's own repair stops at 20 %, which pa_fft, pa_peak, pa_ctrl
-# and the tracker's input unit, lane and record FIFO pass (see
-# repair_hold.tcl).
+# cells. The flow's own repair stops at 20 %, which pa_fft, pa_ctrl and the
+# tracker's input unit, lane and record FIFO pass (see repair_hold.tcl).
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl

@@ -11,8 +11,11 @@ set setup_uncertainty 50.0
 # can add between the two ends of a path, which is the spread of the units'
 # insertion delays from one layout to the next at the fast corner (20 ps).
 # The hold lost between estimated and extracted parasitics is covered by the
-# repair margin in config.mk and not by this figure.
-set hold_uncertainty  20.0
+# repair margin in config.mk and not by this figure. A port path takes no
+# hold uncertainty, because the latency range of clk_ports already places
+# the far flop at either end of the spread.
+set hold_uncertainty      20.0
+set port_hold_uncertainty  0.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
@@ -39,21 +42,22 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # fast corner and 35 ps at the slow one, so the virtual clock takes each
 # figure as a range of 20 ps either way at the fast corner and 40 ps at the
 # slow one, with every check on the pessimistic side of the range. Each
-# block takes the figures of its unit with the deepest tree, pa_fft in pa_top
-# and the channel memory in pa_trk.
+# block takes the figures of its unit with the deepest tree, the channel
+# memory in pa_trk. pa_top keeps the figures that pa_fft had before its
+# layouts set them lower, deeper than those of any of its units.
 set insertion_delays {
   pa_frontend_unit     { 70 135}
   pa_code_unit         { 95 180}
   pa_mf_unit           {125 240}
-  pa_fft_unit          {140 255}
-  pa_nc_unit           {110 205}
+  pa_fft_unit          {120 215}
+  pa_nc_unit           { 90 165}
   pa_peak_unit         { 80 155}
   pa_ctrl_unit         { 85 165}
   pa_top               {140 255}
   pa_trk_input_unit    { 85 180}
   pa_trk_lane_unit     { 75 155}
   pa_trk_chanmem_unit  {135 265}
-  pa_trk_code_unit     {125 250}
+  pa_trk_code_unit     {105 210}
   pa_trk_comb_unit     { 60 110}
   pa_trk_record_unit   { 55 100}
   pa_trk_ctrl_unit     { 65 130}
@@ -72,7 +76,9 @@ set_clock_latency $insertion_slow [get_clocks clk]
 
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_ports]
-set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk_ports]
+set_clock_uncertainty -hold  $port_hold_uncertainty [get_clocks clk_ports]
+set_clock_uncertainty -hold  $port_hold_uncertainty -from [get_clocks clk_ports] -to [get_clocks clk]
+set_clock_uncertainty -hold  $port_hold_uncertainty -from [get_clocks clk] -to [get_clocks clk_ports]
 set_clock_latency -source -early [expr {$insertion_fast - $insertion_spread}] [get_clocks clk_ports]
 set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [get_clocks clk_ports]
 
@@ -82,11 +88,12 @@ set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [g
 # flop's clock pin to the port. The receiver's input delay is that allowance,
 # and the driver's output delay is the period less the setup uncertainty less
 # the allowance, so the two sides of a boundary add up to one period less the
-# setup uncertainty. The receiver also carries the hold uncertainty of the
-# boundary. Its minimum input delay lies just below the clock-to-output time
-# of the library's flops at the fast corner, and the driver must only deliver
-# that figure, which makes its minimum output delay the hold uncertainty less
-# that figure.
+# setup uncertainty. For hold, the receiver takes the far flop's clock at
+# the early end of the range and its minimum input delay just below the
+# clock-to-output time of the library's flops at the fast corner. The driver
+# must deliver that time after the late end of the range, so its minimum
+# output delay is the port hold uncertainty less that figure. The two sides
+# together cover the whole range of 40 ps between the two flops.
 set flop_output_min 25.0
 
 # Setup launches inputs at the late latency and captures outputs at the early
@@ -104,12 +111,12 @@ proc port_delays {inputs outputs input_max output_max input_min output_min} {
 }
 
 proc boundary {allowance patterns} {
-  global clock_period setup_uncertainty hold_uncertainty flop_output_min
+  global clock_period setup_uncertainty port_hold_uncertainty flop_output_min
   port_delays \
     [get_ports -quiet -filter "direction == input" $patterns] \
     [get_ports -quiet -filter "direction == output" $patterns] \
     $allowance [expr {$clock_period - $setup_uncertainty - $allowance}] \
-    $flop_output_min [expr {$hold_uncertainty - $flop_output_min}]
+    $flop_output_min [expr {$port_hold_uncertainty - $flop_output_min}]
 }
 
 # Registered outputs need only the flop's clock-to-output and the wire to the
