@@ -319,28 +319,35 @@ equivalence: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/equivalence/passed)
 # of its jobs have run.
 export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN
 
-# Coverage prepares its folder and list once, builds one model for each
-# testbench and build, and runs each test on its model.
+# Coverage builds one model for each testbench and build, and then runs
+# that model's tests in a make of its own, which takes its jobs from the
+# same pool. A run that waited on its model in this make would only start
+# once make had passed over the whole list of CI jobs.
 COVERAGE_DIR    := $(BUILD_DIR)/coverage
 COVERAGE_MODELS := $(sort $(foreach entry,$(TESTS),$(call test_field,$(entry),1).$(call test_field,$(entry),4)))
-COVERAGE_RUNS   := $(foreach entry,$(TESTS),$(COVERAGE_DIR)/data/$(call test_name,$(entry)).status)
+COVERAGE_MODEL  ?=
 
-$(COVERAGE_DIR)/tests: FORCE
-	@$(call require_files,scripts/coverage.sh)
-	@bash scripts/coverage.sh prepare
+coverage_runs = $(foreach entry,$(filter $(basename $(1)):%:$(patsubst .%,%,$(suffix $(1))),$(TESTS)), \
+                  $(COVERAGE_DIR)/data/$(call test_name,$(entry)).status)
 
 # $(call coverage_rules,TESTBENCH,BUILD)
 define coverage_rules
-$(COVERAGE_DIR)/$(1).$(2).status: $(COVERAGE_DIR)/tests
+$(COVERAGE_DIR)/$(1).$(2).status: FORCE
+	@$$(call require_files,scripts/coverage.sh)
 	@bash scripts/coverage.sh build $(1) $(2) $(call tb_params,$(1),$(2))
-
-$(foreach entry,$(filter $(1):%:$(2),$(TESTS)),$(COVERAGE_DIR)/data/$(call test_name,$(entry)).status): $(COVERAGE_DIR)/$(1).$(2).status
-	@bash scripts/coverage.sh run $$(subst .,:,$$(basename $$(@F)))
+	+@$$(MAKE) --no-print-directory coverage-runs COVERAGE_MODEL=$(1).$(2)
 endef
 
 $(foreach model,$(COVERAGE_MODELS),$(eval $(call coverage_rules,$(basename $(model)),$(patsubst .%,%,$(suffix $(model))))))
 
-coverage: $(COVERAGE_RUNS)
+$(COVERAGE_DIR)/data/%.status: FORCE
+	@bash scripts/coverage.sh run $(subst .,:,$*)
+
+.PHONY: coverage-runs
+
+coverage-runs: $(call coverage_runs,$(COVERAGE_MODEL))
+
+coverage: $(foreach model,$(COVERAGE_MODELS),$(COVERAGE_DIR)/$(model).status)
 	@$(call require_files,scripts/$@.sh)
 	@bash scripts/$@.sh report
 
@@ -355,7 +362,9 @@ formal: $(foreach proof,$(PROOFS),$(FORMAL_DIR)/$(proof).row)
 	@$(call require_files,scripts/formal.sh)
 	@bash scripts/formal.sh --report
 
-# Each block prepares its rows once, then runs each row.
+# Each row of a block's table is a job. A job that waits for another one
+# only starts once make has passed over the whole list of CI jobs, so no
+# row depends on a shared step.
 MUTANT_DIR       := $(BUILD_DIR)/mutants
 MUTANT_OUT_acq   := $(MUTANT_DIR)
 MUTANT_OUT_trk   := $(MUTANT_DIR)/trk
@@ -368,11 +377,8 @@ mutant_ids = $(shell awk -F'\t' 'NR > 1 { print $$1 }' $(MUTANT_TABLE_$(1)))
 
 # $(call mutant_rules,BLOCK)
 define mutant_rules
-$(MUTANT_OUT_$(1))/jobs: FORCE
+$(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result): FORCE
 	@$$(call require_files,scripts/mutants.sh $(MUTANT_TABLE_$(1)))
-	@$(MUTANT_ENV_$(1)) bash scripts/mutants.sh $(1) prepare
-
-$(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result): $(MUTANT_OUT_$(1))/jobs FORCE
 	@$(MUTANT_ENV_$(1)) bash scripts/mutants.sh $(1) run $$(basename $$(@F))
 
 MUTANT_RESULTS += $(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result)

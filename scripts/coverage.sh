@@ -35,6 +35,7 @@ build() {
     trk_*) list=dv/trk/unit/${testbench#trk_}/tb.f ;;
     *) list=dv/unit/$testbench/tb.f ;;
   esac
+  rm -rf "${OUT:?}/$testbench.$build" && mkdir -p "$OUT/data"
   if seconds=$( { time "$VERILATOR" --binary --timing --assert --coverage-line --coverage-user \
          --x-initial unique -Wno-fatal --build-jobs 1 --top-module "tb_$testbench" \
          -f "$list" "${@/#/-G}" --Mdir "$OUT/$testbench.$build" -o sim \
@@ -63,16 +64,18 @@ run() {
 export -f cpu_seconds build run
 
 # ---- Steps ----
-# prepare, build TESTBENCH BUILD [PARAMETER...], run ENTRY and report, which
-# make runs as jobs of their own. With no step, all of them run in turn, the
-# builds and runs COVERAGE_JOBS at a time.
-prepare() {
+# build TESTBENCH BUILD [PARAMETER...], run ENTRY and report, which make runs
+# as jobs of their own. Each build and run clears its own files, and the
+# report reads only the runs that are listed now. With no step the folder is
+# cleared and all of them run in turn, the builds and runs COVERAGE_JOBS at a
+# time.
+list_tests() {
   # Exclusions are kept in the settings file only
   if grep -rn 'coverage_off' rtl/; then
     echo "error: coverage pragma in rtl/" >&2
     exit 1
   fi
-  rm -rf "$OUT" && mkdir -p "$OUT/data"
+  mkdir -p "$OUT/data"
   make -s --no-print-directory print-tests > "$OUT/tests"
   test -s "$OUT/tests" || { echo "error: no tests are listed" >&2; exit 1; }
 }
@@ -83,24 +86,21 @@ tracker_first() {
 }
 
 case ${1:-all} in
-  prepare)
-    prepare
-    exit 0
-    ;;
   build)
-    test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare step has not run" >&2; exit 1; }
     shift
     build "$@"
     exit 0
     ;;
   run)
-    test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare step has not run" >&2; exit 1; }
     run "${2:?run needs a test entry}"
     exit 0
     ;;
-  report) ;;
+  report)
+    list_tests
+    ;;
   all)
-    prepare
+    rm -rf "$OUT"
+    list_tests
     awk '{ split($1, field, ":"); $1 = field[1] " " field[4]; print }' "$OUT/tests" | sort -u | tracker_first \
       | xargs -d '\n' -P "$JOBS" -I{} bash -c 'build {}'
     cut -d' ' -f1 "$OUT/tests" | tracker_first \
@@ -114,7 +114,6 @@ esac
 
 # ---- Report ----
 # Every model and every run of the list must have left its status line.
-test -f "$OUT/tests" || { echo "error: $OUT/tests is missing, so the prepare step has not run" >&2; exit 1; }
 {
   awk '{ split($1, field, ":"); print field[1] "." field[4] }' "$OUT/tests" | sort -u \
     | while read -r model; do
@@ -135,7 +134,9 @@ awk '$1 == "built" || $1 == "pass" { block = ($2 ~ /^trk/) ? "tracker" : "acquis
 # ---- Lines and branches ----
 # The acquisition engine is measured on rtl/ outside rtl/trk/, which holds
 # the modules that the two blocks share, and the tracker on rtl/trk/.
-verilator_coverage --write "$OUT/merged.dat" "$OUT"/data/*.dat
+mapfile -t data < <(cut -d' ' -f1 "$OUT/tests" | tr ':' '.' | sed "s,^,$OUT/data/,; s,\$,.dat," \
+  | while read -r file; do if [ -f "$file" ]; then echo "$file"; fi; done)
+verilator_coverage --write "$OUT/merged.dat" "${data[@]}"
 verilator_coverage --write-info "$OUT/merged.info" "$OUT/merged.dat"
 "${LCOV[@]}" --add-tracefile "$OUT/merged.info" --output-file "$OUT/rtl.info" > "$OUT/lcov.log"
 "${LCOV[@]}" --remove "$OUT/rtl.info" 'rtl/trk/*' --output-file "$OUT/acq.info" >> "$OUT/lcov.log"

@@ -12,9 +12,9 @@ fail() {
 
 # ---- Block and step ----
 # acq runs every row of its table. trk runs the rows of the units listed in
-# its units.txt and reports the others as not run. The steps are prepare,
-# run ID (one mutant, which make runs as a job of its own) and report. With
-# no step the three run in turn, the mutants one after another.
+# its units.txt and reports the others as not run. The steps are run ID (one
+# row, which make runs as a job of its own) and report. With no step every
+# row runs, one after another, and the report follows.
 BLOCK=${1:-acq}
 STEP=${2:-all}
 OUT=$(realpath -m "${BUILD_DIR:-build}/mutants")
@@ -43,10 +43,10 @@ done
 
 # ---- One mutant ----
 # Prints the id, the outcome and the test, and keeps the line in
-# OUT/ID.result. A build error or a wall-clock time-out is no kill. The run
-# ends at the first failed check, which decides the kill as the whole run
-# would. A survivor with a proof in equivalent/ is run against the unchanged
-# file, which the copy keeps in original/.
+# OUT/ID.result. A build error or a wall-clock time-out is no kill. The
+# simulation stops at its first error or failed assertion, which decides
+# the kill as the whole run would. A survivor with a proof in equivalent/ is
+# run against the unchanged file, which the copy keeps in original/.
 mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$OUT/$1 code=0 result status
   rm -rf "$copy" "$OUT/$id.result" && mkdir -p "$copy/original/$(dirname "$file")"
@@ -91,21 +91,17 @@ mutant() {
   echo "$id $status $test" | tee "$OUT/$id.result"
 }
 
-# ---- Table and lines since the draw ----
-# Edits made since a row was drawn move its line. Reverse blame from the
-# commit of the row gives the line's number now, or another commit where
-# the line has since changed, and then the line is gone (0). OUT/jobs holds
-# the rows that run, with their lines now, and rows of units that do not
-# run yet go straight to OUT/not-run.
-prepare() {
-  local units="" unit head row drawn last now id file line class old new test
+# ---- Table ----
+# The table is committed before any run, every waiver has a reason, and a
+# unit listed in units.txt must have rows.
+units=""
+check() {
+  local unit
   test "$(head -n 1 "$TABLE")" = $'id\tunit\tfile\tline\tclass\told\tnew\ttest' || fail "$TABLE has an unexpected header"
   git ls-files --error-unmatch "$TABLE" > /dev/null 2>&1 && git diff --quiet HEAD -- "$TABLE" \
     || fail "$TABLE differs from the last commit, and the table is committed before any run"
   awk -F'\t' '/^[^#]/ && $2 == "" { exit 1 }' "$WAIVERS" || fail "a waiver has no reason"
   test "$(grep -c "^$PREFIX" "$WAIVERS")" -le 2 || fail "more than two waivers"
-
-  # One unit a line, with # comments. A listed unit must have rows.
   if [ -n "$UNITS_FILE" ]; then
     test -f "$UNITS_FILE" || fail "$UNITS_FILE is missing"
     units=" $(sed 's/#.*//' "$UNITS_FILE" | xargs) "
@@ -114,48 +110,45 @@ prepare() {
       cut -f 2 "$TABLE" | grep -qx "$unit" || fail "$UNITS_FILE lists $unit, which has no rows in $TABLE"
     done
   fi
-
-  mkdir -p "$OUT" && rm -rf "$OUT/jobs" "$OUT/not-run" "$OUT/results" "$OUT/$PREFIX"[0-9]*
-  touch "$OUT/not-run"
-  head=$(git rev-parse HEAD)
-  row=1
-  while IFS=$'\t' read -r id unit file line class old new test; do
-    row=$((row + 1))
-    if [ -n "$UNITS_FILE" ] && [[ $units != *" $unit "* ]]; then
-      echo "$id not-run $test" >> "$OUT/not-run"
-      continue
-    fi
-    drawn=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | cut -d' ' -f1 | head -n 1)
-    if [ "$drawn" != "$head" ] && [[ ! $drawn =~ ^0+$ ]]; then
-      read -r last now < <(git blame --porcelain --reverse "$drawn..HEAD" -L "$line,$line" -- "$file" | head -n 1 | cut -d' ' -f1,2)
-      [ "$last" = "$head" ] && line=$now || line=0
-    fi
-    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
-  done < <(tail -n +2 "$TABLE") > "$OUT/jobs"
 }
 
-# ---- One run from the jobs ----
+# ---- One row ----
+# Edits made since a row was drawn move its line. Reverse blame from the
+# commit of the row gives the line's number now, or another commit where
+# the line has since changed, and then the line is gone (0). A row of a unit
+# that does not run yet is reported as not run.
 run() {
-  local id=$1 job
-  test -f "$OUT/jobs" || fail "$OUT/jobs is missing, so the prepare step has not run"
-  grep -q "^$id not-run " "$OUT/not-run" && return
-  mapfile -d '' job < <(awk -F'\t' -v id="$id" '$1 == id { for (i = 1; i <= 6; i++) printf "%s%c", $i, 0 }' "$OUT/jobs")
-  test "${#job[@]}" -eq 6 || fail "$id is not a row of $TABLE"
-  mutant "${job[@]}"
+  local id=$1 row fields head drawn last now line
+  check
+  mkdir -p "$OUT"
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print NR }' "$TABLE")
+  [ -n "$row" ] || fail "$id is not a row of $TABLE"
+  mapfile -d '' fields < <(awk -F'\t' -v row="$row" 'NR == row { for (i = 1; i <= 8; i++) printf "%s%c", $i, 0 }' "$TABLE")
+  # id unit file line class old new test
+  if [ -n "$UNITS_FILE" ] && [[ $units != *" ${fields[1]} "* ]]; then
+    echo "$id not-run ${fields[7]}" | tee "$OUT/$id.result"
+    return
+  fi
+  line=${fields[3]}
+  head=$(git rev-parse HEAD)
+  drawn=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | cut -d' ' -f1 | head -n 1)
+  if [ "$drawn" != "$head" ] && [[ ! $drawn =~ ^0+$ ]]; then
+    read -r last now < <(git blame --porcelain --reverse "$drawn..HEAD" -L "$line,$line" -- "${fields[2]}" | head -n 1 | cut -d' ' -f1,2)
+    [ "$last" = "$head" ] && line=$now || line=0
+  fi
+  mutant "$id" "${fields[2]}" "$line" "${fields[5]}" "${fields[6]}" "${fields[7]}"
 }
 
 # ---- Report ----
 # Every row of the table needs a result from this build.
 report() {
   local rows skipped passed id
+  check
   rows=$(($(wc -l < "$TABLE") - 1))
-  cp "$OUT/not-run" "$OUT/results"
-  for id in $(cut -f 1 "$OUT/jobs"); do
-    cat "$OUT/$id.result" 2> /dev/null || echo "$id missing"
-  done >> "$OUT/results"
-  sort -o "$OUT/results" "$OUT/results"
+  for id in $(tail -n +2 "$TABLE" | cut -f 1); do
+    if [ -s "$OUT/$id.result" ]; then cat "$OUT/$id.result"; else echo "$id missing"; fi
+  done | sort > "$OUT/results"
   column -t "$OUT/results"
-  test "$(wc -l < "$OUT/results")" -eq "$rows" || fail "$OUT/results does not hold every row of $TABLE"
   skipped=$(grep -c ' not-run ' "$OUT/results" || true)
   passed=$(grep -cE ' (killed|equivalent|waived) ' "$OUT/results" || true)
   echo "mutants: $BLOCK, $passed of $((rows - skipped)) killed, proved equivalent or waived"
@@ -166,15 +159,13 @@ report() {
 }
 
 case $STEP in
-  prepare) prepare ;;
   run) run "${3:?run needs a mutant id}" ;;
   report) report ;;
   all)
-    prepare
-    for id in $(cut -f 1 "$OUT/jobs"); do
+    for id in $(tail -n +2 "$TABLE" | cut -f 1); do
       run "$id"
     done
     report
     ;;
-  *) fail "unknown step $STEP (prepare, run ID or report)" ;;
+  *) fail "unknown step $STEP (run ID or report)" ;;
 esac
