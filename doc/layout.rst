@@ -43,7 +43,9 @@ an uncertainty of 50 ps and hold with one of 20 ps. The hold uncertainty
 stands for the skew that the clock tree of the assembled block can add
 between the two ends of a path. It is taken as the spread of a unit's median
 insertion delay from one layout to the next at the fast corner, where hold
-binds (20 ps, section 3.1). The hold lost between estimated and extracted
+binds (20 ps, section 3.1). Paths from and to the ports of a unit take no
+hold uncertainty, because the latency range of section 3.1 already covers
+that spread (section 3.2). The hold lost between estimated and extracted
 parasitics is left to the repair margin of section 4 and is not part of the
 uncertainty.
 
@@ -86,19 +88,23 @@ sign-off prints them (``make pnr``, lines ``insertion_median``).
 Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
              BC (ps)   WC (ps)   BC (ps)   WC (ps)   BC (ps)   WC (ps)
 ===========  ========  ========  ========  ========  ========  ========
-pa_frontend        70       135      63.9     124.0      68.2     134.6
-pa_code            95       180     103.8     205.5     105.8     208.4
-pa_mf             125       240     111.1     207.2
-pa_fft            140       255     119.0     215.1
-pa_nc             110       205      90.0     165.0
-pa_peak            80       155      77.7     155.0
-pa_ctrl            85       165      85.3     171.5      75.7     149.1
+pa_frontend        70       135      63.9     124.1      68.1     134.5
+pa_code            95       180      97.7     186.6      99.0     185.1
+pa_mf             125       240     112.4     208.5
+pa_fft            120       215     105.7     203.8
+pa_nc              90       165     101.4     199.0
+pa_peak            80       155      77.6     154.8
+pa_ctrl            85       165      85.3     171.5      76.0     149.5
 ===========  ========  ========  ========  ========  ========  ========
 
-The medians moved from those of the layouts made before hold had its own
-uncertainty, by up to 40 ps at the slow corner. pa_fft at the fast corner lies 21.0 ps below its assumed figure, 1.0 ps outside the
-range, and pa_nc lies on the edge of the range at both corners. The sign-off
-passes with the assumed figures, and they have not been set again.
+pa_fft and pa_nc take the medians of their layouts made before the port
+paths lost their hold uncertainty. pa_fft had then fallen 21.0 ps below its
+earlier figure of 140 ps at the fast corner, outside the range, and pa_nc lay
+on the edge of the range at both corners (earlier figures 110 ps and 205 ps).
+Every median of the current layouts lies within the range. pa_nc is the
+closest to the edge, 34.0 ps above its figure at the slow corner, and pa_mf
+lies 31.5 ps below its figure there. pa_top keeps 140 ps and 255 ps, deeper
+than the figures of any of its units.
 
 3.2 Boundary budgets
 --------------------
@@ -113,13 +119,18 @@ output needs only the flop's clock-to-output time and the wire to the
 neighbour, so its allowance is 300 ps and the receiver keeps 2,094 ps for the
 logic before its first flop.
 
-For hold, the receiving unit carries the hold uncertainty of the boundary.
-Its minimum input delay is 25 ps, just below the clock-to-output time of the
-library's flops at the fast corner, and the driving unit must only deliver
-that time, so its minimum output delay is -5 ps (the hold uncertainty less
-25 ps). The ports of pa_top itself meet the surrounding chip, which gets 30 %
-of the period on each side, and whose flops are assumed to have no hold
-margin of their own.
+For hold, the receiving unit takes the clock of the driving flop at the
+early end of the range of section 3.1 and a minimum input delay of 25 ps,
+just below the clock-to-output time of the library's flops at the fast
+corner. The driving unit must hold its output for 25 ps after the late end of
+the range, so its minimum output delay is -25 ps. The receiver's check thus
+allows for a driving flop whose clock comes up to 20 ps early, and the
+driver's check for a receiving flop whose clock comes up to 20 ps late.
+Between them the two checks cover the whole range of 40 ps, so the port
+paths take no hold uncertainty on top of it (``clk_ports`` to ``clk`` and
+back, and ``clk_ports`` itself). The ports of pa_top itself meet the
+surrounding chip, which gets 30 % of the period on each side, and whose flops
+are assumed to have no hold margin of their own (minimum output delay 0 ps).
 
 The budgets of ``syn/pa_top.sdc`` are given in the following table, with the
 patterns by which the constraint file names each group of ports. In every row
@@ -179,24 +190,56 @@ path between two ports of pa_top that stays inside pa_ctrl.
 
 All three close with margin at the slow corner. The sign-off timing of the
 default build's layouts (``make pnr``) gives the following slack. The head
-of the FIFO leaves pa_peak with 217.8 ps to spare within its 900 ps, and in
+of the FIFO leaves pa_peak with 217.7 ps to spare within its 900 ps, and in
 pa_ctrl the worst path from the head and count, into the read data register,
-keeps 708.5 ps. The pop leaves pa_ctrl with 119.4 ps to spare and the worst
-pop path in pa_peak keeps 785.0 ps. ``irq`` keeps 507.4 ps.
+keeps 697.3 ps. The pop leaves pa_ctrl with 73.3 ps to spare and the worst
+pop path in pa_peak keeps 734.4 ps. ``irq`` keeps 456.7 ps.
 
 4 Repair settings
 =================
 
-The stock flow runs with the settings of ``syn/config.mk``. Hold is repaired
-to a margin of 30 ps beyond the hold uncertainty on estimated wires and
-clock trees, because the extracted layout after detailed routing loses up to
-about 30 ps of hold at the fast corner, most of it in the clock tree. Every
-flop-to-flop path of a unit is therefore repaired to 50 ps of hold slack in
-the estimate, where it was 85 ps while hold took the setup uncertainty.
+The stock flow runs with the settings of ``syn/config.mk``. It repairs hold
+twice on estimated parasitics, after the clock tree and again after global
+routing, to a margin of 30 ps beyond the hold uncertainty. The margin must
+cover the hold that a path repaired to it loses between the estimate and the
+extracted parasitics of the sign-off. This loss was measured on the fourteen
+unit layouts of the default build and the tracker that had been repaired to
+the same margin before the port paths lost their hold uncertainty, by timing
+every endpoint on the estimate after each repair and on the routed layout.
+The measurement was made once with the router's timer and is not part of
+``make pnr``.
 
-Seven of the layouts need more hold buffers than the 20 % of the cells at
-which the flow's own repair stops (pa_fft, pa_peak, pa_ctrl of both builds,
-and the tracker's input unit, lane and record FIFO), so
+The following table gives the largest loss at the fast corner among the
+paths that the repair had left within 10 ps of the margin, by kind of path.
+At the slow corner only input paths came that close, and they lost at most
+4.1 ps.
+
+=================  ====================  ====================  ======================
+Path               Loss after the clock  Loss after global     Units with the
+                   tree (ps)             routing (ps)          largest loss
+=================  ====================  ====================  ======================
+Flop to flop                       20.7                  24.1  pa_nc
+Flop to output                     23.1                  26.5  pa_nc, pa_trk_code
+Input to flop                       1.5                  -0.4  pa_frontend
+Input to output                     5.3                   3.0  pa_trk_ctrl, pa_ctrl
+=================  ====================  ====================  ======================
+
+The margin of 30 ps covers the worst of these losses with 3.5 ps to spare.
+Input paths mostly gain hold, because the estimate makes the clock tree at
+the fast corner slower than the extracted one (at the median register, by
+5.0 ps in the lane and 12.4 ps in pa_nc), but the repair takes the one margin
+for every path. Paths into the pins of the memory macros lost more,
+up to 74.6 ps from the estimate after the clock tree and 54.5 ps from the one
+after global routing (pa_mf). Some flop-to-output paths lost more as well,
+up to 49.6 ps and 39.9 ps in pa_trk_code and 39.0 ps from the estimate after
+global routing in pa_trk_chanmem. None of these paths had been left within
+10 ps of the margin. The margin does not cover such a loss on a path that the
+repair leaves at the margin, which the sign-off would then report as negative
+slack.
+
+Six of the layouts need more hold buffers than the 20 % of the cells at
+which the flow's own repair stops (pa_fft, pa_ctrl of both builds, and the
+tracker's input unit, lane and record FIFO), so
 ``syn/repair_hold.tcl`` repairs hold once more after the clock tree with a
 limit of 100 %, as many buffers as there are cells.
 
@@ -215,7 +258,8 @@ cells without fill, decap and tap cells, and macros the memory macros. The
 cell area is the area of those cells in the router's cell report. Hold
 buffers are those that the flow's hold repair inserted, which the cells
 include. The layout time is the wall time of the flow and the sign-off of one
-unit, on three threads with two units running at once on a shared machine.
+unit, on two threads with up to five units running at once on four cores of
+a shared machine.
 
 The following table gives the results of the default build.
 
@@ -223,13 +267,13 @@ The following table gives the results of the default build.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_frontend        72.1   231.8    36.9    26.1        0   0 proved       10,900    1,388.3   1,484      0  255 s
-pa_code            98.1   261.6    52.0    18.6        0   0 proved       12,309    1,583.6   2,315      4  256 s
-pa_mf              88.2   285.8    57.3    15.7        0   0 proved       47,531    5,832.6   7,744     45  424 s
-pa_fft             93.4   291.3    74.6    11.6        0   0 proved       22,533    2,587.1   9,126      4  296 s
-pa_nc              61.2   257.8    74.1     7.1        0   0 proved        6,333      752.1   1,794      4  215 s
-pa_peak            98.5   256.7    53.5    20.4        0   0 proved       18,494    2,404.1   3,454      0  233 s
-pa_ctrl            58.3   225.4    59.2    21.0        0   0 proved       23,053    2,942.2   4,161      0  272 s
+pa_frontend        73.9   231.9    39.1    26.0        0   0 proved       10,779    1,378.3   1,364      0  316 s
+pa_code            90.3   256.4    38.1    16.2        0   0 proved       12,021    1,559.9   2,034      4  328 s
+pa_mf              89.3   283.9    54.5    16.3        0   0 proved       47,602    5,839.0   7,817     45  597 s
+pa_fft             66.0   267.5    48.4    16.0        0   0 proved       21,427    2,504.5   8,165      4  464 s
+pa_nc              56.6   240.3    78.4    11.9        0   0 proved        6,147      724.3   1,542      4  326 s
+pa_peak            96.9   256.1    49.7    20.3        0   0 proved       17,973    2,378.8   2,940      0  353 s
+pa_ctrl            59.3   202.0    55.7    20.7        0   0 proved       23,027    2,936.9   4,136      0  312 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The following table gives the results of the minimal build.
@@ -238,18 +282,18 @@ The following table gives the results of the minimal build.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_frontend        89.4   241.6    42.2    25.0        0   0 proved       10,302    1,325.4   1,323      0  222 s
-pa_code            93.5   260.0    59.6    20.3        0   0 proved       12,241    1,578.6   2,281      4  211 s
-pa_ctrl            73.0   207.4    48.6    23.1        0   0 proved       20,078    2,596.7   4,075      0  236 s
+pa_frontend        88.3   241.7    36.5    25.0        0   0 proved       10,193    1,322.0   1,214      0  246 s
+pa_code            93.7   255.5    45.8    16.9        0   0 proved       11,935    1,552.8   1,978      4  239 s
+pa_ctrl            72.4   213.7    60.5    23.3        0   0 proved       19,915    2,589.5   3,914      0  258 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The default build holds two front ends and the minimal build one, so the
-units of the default build add up to 18,878.3 µm² of standard cells with
-31,562 hold buffers, and those of the minimal build to 17,076.6 µm² with
-29,797 hold buffers. Counting each unit once, the seven layouts of the
-default build hold 141,153 cells, where they held 180,260 while hold was
-checked with the setup uncertainty of 50 ps and repaired to a margin of
-35 ps.
+units of the default build add up to 18,700.0 µm² of standard cells with
+29,362 hold buffers, and those of the minimal build to 16,910.9 µm² with
+27,570 hold buffers. Counting each unit once, the seven layouts of the
+default build hold 138,976 cells. They held 141,153 while the port paths
+took the hold uncertainty of 20 ps, and 180,260 while hold was checked with
+the setup uncertainty of 50 ps and repaired to a margin of 35 ps.
 
 Every routed netlist is proved equal to the RTL of its wrapper, with the
 memory macros compared at their pins.
