@@ -133,18 +133,20 @@ awk '$1 == "built" || $1 == "pass" { block = ($2 ~ /^trk/) ? "tracker" : "acquis
 
 # ---- Lines and branches ----
 # The acquisition engine is measured on rtl/ outside rtl/trk/, which holds
-# the modules that the two blocks share, and the tracker on rtl/trk/.
+# the modules that the two blocks share, and the tracker on rtl/trk/. The
+# settings file is read only with the export, because lcov adds its include
+# patterns to those of --extract.
 mapfile -t data < <(cut -d' ' -f1 "$OUT/tests" | tr ':' '.' | sed "s,^,$OUT/data/,; s,\$,.dat," \
   | while read -r file; do if [ -f "$file" ]; then echo "$file"; fi; done)
 verilator_coverage --write "$OUT/merged.dat" "${data[@]}"
 verilator_coverage --write-info "$OUT/merged.info" "$OUT/merged.dat"
 "${LCOV[@]}" --add-tracefile "$OUT/merged.info" --output-file "$OUT/rtl.info" > "$OUT/lcov.log"
-"${LCOV[@]}" --remove "$OUT/rtl.info" 'rtl/trk/*' --output-file "$OUT/acq.info" >> "$OUT/lcov.log"
-"${LCOV[@]}" --extract "$OUT/rtl.info" 'rtl/trk/*' --output-file "$OUT/trk.info" >> "$OUT/lcov.log"
-"${LCOV[@]}" --list "$OUT/rtl.info"
+lcov --rc branch_coverage=1 --remove "$OUT/rtl.info" 'rtl/trk/*' --output-file "$OUT/acq.info" >> "$OUT/lcov.log"
+lcov --rc branch_coverage=1 --extract "$OUT/rtl.info" 'rtl/trk/*' --output-file "$OUT/trk.info" >> "$OUT/lcov.log"
+lcov --rc branch_coverage=1 --list "$OUT/rtl.info"
 for block in acq trk; do
   echo "summary of $block"
-  "${LCOV[@]}" --summary "$OUT/$block.info" "${FAIL_UNDER[@]}" || status=1
+  lcov --rc branch_coverage=1 --summary "$OUT/$block.info" "${FAIL_UNDER[@]}" || status=1
 done
 
 # ---- Cover points ----
