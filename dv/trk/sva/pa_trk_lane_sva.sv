@@ -264,6 +264,9 @@ module pa_trk_lane_sva
   c_sequence_wrap :
   cover property (dump_valid && take && dump.seq == '1);
 
+  c_saturated_dump :
+  cover property (dump_valid && take && dump.acc_sat);
+
 endmodule
 
 bind pa_trk_lane pa_trk_lane_sva u_sva (
