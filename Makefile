@@ -317,17 +317,19 @@ equivalence: $(foreach run,$(layout_runs),$(PNR_DIR)/$(run)/equivalence/passed)
 # and run, every proof and every mutant is a make job of its own, so that
 # they share the job slots with the tests, and each script reports once all
 # of its jobs have run.
-export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN
+export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN COVERAGE_SKIP
 
 # Coverage builds one model for each testbench and build, and then runs
 # that model's tests in a make of its own, which takes its jobs from the
 # same pool. A run that waited on its model in this make would only start
-# once make had passed over the whole list of CI jobs.
+# once make had passed over the whole list of CI jobs. A test list leaves a
+# test out of coverage with COVERAGE_SKIP and gives the reason there.
 COVERAGE_DIR    := $(BUILD_DIR)/coverage
-COVERAGE_MODELS := $(sort $(foreach entry,$(TESTS),$(call test_field,$(entry),1).$(call test_field,$(entry),4)))
+COVERAGE_TESTS  := $(filter-out $(COVERAGE_SKIP),$(TESTS))
+COVERAGE_MODELS := $(sort $(foreach entry,$(COVERAGE_TESTS),$(call test_field,$(entry),1).$(call test_field,$(entry),4)))
 COVERAGE_MODEL  ?=
 
-coverage_runs = $(foreach entry,$(filter $(basename $(1)):%:$(patsubst .%,%,$(suffix $(1))),$(TESTS)), \
+coverage_runs = $(foreach entry,$(filter $(basename $(1)):%:$(patsubst .%,%,$(suffix $(1))),$(COVERAGE_TESTS)), \
                   $(COVERAGE_DIR)/data/$(call test_name,$(entry)).status)
 
 # $(call coverage_rules,TESTBENCH,BUILD)

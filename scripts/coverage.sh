@@ -76,7 +76,10 @@ list_tests() {
     exit 1
   fi
   mkdir -p "$OUT/data"
-  make -s --no-print-directory print-tests > "$OUT/tests"
+  # make passes the tests that coverage leaves out in COVERAGE_SKIP
+  make -s --no-print-directory print-tests \
+    | awk -v skip="${COVERAGE_SKIP:-}" 'BEGIN { split(skip, entries, " "); for (i in entries) left[entries[i]] = 1 }
+        !($1 in left)' > "$OUT/tests"
   test -s "$OUT/tests" || { echo "error: no tests are listed" >&2; exit 1; }
 }
 
@@ -122,8 +125,11 @@ esac
   cut -d' ' -f1 "$OUT/tests" | while read -r entry; do
     if [ -s "$OUT/data/${entry//:/.}.status" ]; then cat "$OUT/data/${entry//:/.}.status"; else echo "error: no run of $entry"; fi
   done
+  for entry in ${COVERAGE_SKIP:-}; do
+    echo "skip  $entry, left out by COVERAGE_SKIP"
+  done
 } > "$OUT/status"
-grep '^error' "$OUT/status" || true
+grep -E '^(error|skip)' "$OUT/status" || true
 
 # ---- CPU time ----
 awk '$1 == "built" || $1 == "pass" { block = ($2 ~ /^trk/) ? "tracker" : "acquisition"

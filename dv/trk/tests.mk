@@ -15,3 +15,11 @@ TESTS += trk:stop_missed:1:default trk:stop_missed:2:default
 TESTS += trk:late_tap_start:1:default trk:late_tap_start:2:default
 TESTS += trk:fetch_burst48:1:default trk:fetch_burst48:2:default
 TESTS += trk:block_edges:1:default trk:block_edges:2:default
+TESTS += trk:long_commit:1:default
+
+# long_interval and acc_saturation simulate 13 million cycles each, about
+# 1,900 s of CPU each in the coverage model, which alone passes the time of a
+# CI run. Coverage leaves them out: long_commit commits N = 32, and
+# trk_lane:saturation and the combiner's unit tests reach the clamps of
+# saturated sums.
+COVERAGE_SKIP += trk:long_interval:1:default trk:acc_saturation:1:default

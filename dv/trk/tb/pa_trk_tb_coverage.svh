@@ -64,7 +64,6 @@ covergroup pa_trk_tb_record_cg with function sample (int position, int slot, bit
   }
   cp_slot: coverpoint slot {bins first = {0}; bins last = {NUM_SLOTS - 1};}
   position_slot: cross cp_position, cp_slot;
-  cp_acc_sat: coverpoint flags[FLAG_ACC_SAT] {bins set = {1};}
   cp_out_sat: coverpoint flags[FLAG_OUT_SAT] {bins set = {1};}
   cp_comb_sat: coverpoint flags[FLAG_COMB_SAT] {bins set = {1};}
   cp_sign: coverpoint flags[FLAG_SIGN] {bins positive = {0}; bins negative = {1};}

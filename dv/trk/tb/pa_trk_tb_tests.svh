@@ -183,6 +183,7 @@ task automatic run_test(input string name);
     "late_tap_start": test_late_tap_start();
     "fetch_burst48":  test_fetch_burst48();
     "block_edges":    test_block_edges();
+    "long_commit":    test_long_commit();
     "trial_snr":      test_trial_snr();
     "closed_loop":    test_closed_loop();
     default:          pa_tb_log::error($sformatf("unknown test %s", name));
@@ -197,3 +198,4 @@ endtask
 `include "pa_trk_tb_tests_stops.svh"
 `include "pa_trk_tb_tests_fetch.svh"
 `include "pa_trk_tb_tests_edges.svh"
+`include "pa_trk_tb_tests_commits.svh"
