@@ -442,6 +442,9 @@ module pa_trk_chanmem_sva
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
+  c_commit_first_gap_cycle :
+  cover property (cmd_valid && cmd == CMD_COMMIT && gap && gap_cycle == '0);
+
   c_commit_last_gap_cycle :
   cover property (cmd_valid && cmd == CMD_COMMIT && gap && gap_cycle == '1);
 
