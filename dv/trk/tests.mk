@@ -17,9 +17,9 @@ TESTS += trk:fetch_burst48:1:default trk:fetch_burst48:2:default
 TESTS += trk:block_edges:1:default trk:block_edges:2:default
 TESTS += trk:long_commit:1:default
 
-# long_interval and acc_saturation simulate 13 million cycles each, about
-# 1,900 s of CPU each in the coverage model, which alone passes the time of a
-# CI run. Coverage leaves them out: long_commit commits N = 32, and
+# long_interval and acc_saturation simulate 13 and 16 million cycles, which
+# take 1,875 s and 2,332 s of CPU in the coverage model, each more than the
+# time of a CI run. Coverage leaves them out: long_commit commits N = 32, and
 # trk_lane:saturation and the combiner's unit tests reach the clamps of
 # saturated sums.
 COVERAGE_SKIP += trk:long_interval:1:default trk:acc_saturation:1:default
