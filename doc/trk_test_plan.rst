@@ -237,6 +237,8 @@ with code RAM writes (TR-6)
 A word and a secondary chip asked by every component in one  ``fetch_burst48``
 cycle, 48 requests a slot (TR-6)
 C/A with N = 32 at -10 kHz, from START and a commit (TR-5)   ``long_interval``
+A commit of N = 32 after an interval of N = 1, then a STOP   ``long_commit``
+inside the 32 ms interval
 Sums driven into saturation (TR-5)                           ``acc_saturation``, ``trk_lane:saturation``
 Full-scale negative sums at every rotation (TR-6)            ``trk_comb:negative``, ``saturation``
 Code RAM write beside running channels                       ``signal_e1``, ``fetch_burst``
@@ -244,6 +246,95 @@ Reset in mid-traffic, access in the first cycle after reset  ``reset``
 Strobes less than five cycles apart, pauses                  ``rate``
 Start from random state                                      every test (``TB_DUT_trk``)
 ============================================================ ==========================================
+
+3.1 Cover points
+----------------
+
+The corner cases above are marked by cover points, which ``make coverage``
+counts over the merged runs of the test list (Pasilla code coverage,
+section 3).
+Every cover point must be hit at least once. The covergroups of
+``dv/trk/tb/pa_trk_tb_coverage.svh`` are declared in the top-level
+testbench module, because the coverage data names a covergroup inside a class
+differently from its source. They are sampled once at the end of every
+top-level test, from the runs, commands and commits that the model kept and
+from the records that the scoreboard took. A reset empties the model, so a
+test with resets contributes only what followed the last one. A command's
+edge is found from the strobe cycles that the testbench recorded: it is
+before the fill when it completes in the cycle of the strobe that fills its
+block, and after the fill when it completes in the cycle after that strobe.
+
+The covergroups are given in the following table.
+
+===================== ================= ===============================================================
+Covergroup            Cover point       Bins
+===================== ================= ===============================================================
+pa_trk_tb_start_cg    cp_signal         GPS C/A, GPS L5, Galileo E5a and Galileo E1 channels started
+pa_trk_tb_start_cg    cp_lead           S less the first sample of block k + 2, for a START stamped
+                                        k: 0 and 255 (first and last sample of block k + 2) and -1
+                                        (last sample of block k + 1, missed)
+pa_trk_tb_start_cg    cp_n              N = 1, 2 to 31 and 32
+pa_trk_tb_start_cg    cp_rotation       rotation of 0, 90, 180 and 270 degrees
+pa_trk_tb_start_cg    cp_combine        combining off and on
+pa_trk_tb_edge_cg     command_edge_slot START, STOP and COMMIT before and after a fill, on a channel
+                                        of each slot, crossed (24 bins, beside the 9 bins of the
+                                        crossed cover points)
+pa_trk_tb_commit_cg   cp_replaced       a commit replaced by the next before any interval began
+                                        between their first blocks
+pa_trk_tb_commit_cg   cp_stamp_block    an interval boundary in the block that the commit is stamped
+                                        with
+pa_trk_tb_commit_cg   cp_next_block     an interval boundary in the first block that the commit
+                                        applies to
+pa_trk_tb_commit_cg   cp_n              N = 1 and N = 32 committed
+pa_trk_tb_record_cg   position_slot     a last sample at the first and at the last sample of a block,
+                                        on a channel of slot 0 and of slot 3, crossed (4 bins, beside
+                                        the 4 bins of the crossed cover points)
+pa_trk_tb_record_cg   flags             OUT_SAT and COMB_SAT set, s = +1 and s = -1
+pa_trk_tb_block_cg    cp_records        48 records of intervals that end in one block
+===================== ================= ===============================================================
+
+The cover properties of the bound checkers are given in the following table.
+A checker bound in several instances gives one cover point for each property.
+
+=================== ============================ ==============================================
+Checker             Cover property               Condition
+=================== ============================ ==============================================
+pa_trk_input_sva    cover_back_to_back           a block processed right after the one before
+pa_trk_input_sva    cover_idle_between_blocks    lanes idle after a block, the next not full
+pa_trk_input_sva    cover_rate_error             a strobe less than five cycles after the last
+pa_trk_input_sva    cover_write_in_slot_3        a buffer row written while slot 3 is processed
+pa_trk_chanmem_sva  cover_slow_access            a host access that waits out the lanes' reads
+pa_trk_chanmem_sva  cover_fetch_across_lanes     a START's configuration fetch that waits out
+                                                 the lanes' reads
+pa_trk_chanmem_sva  cover_commit_at_load         a COMMIT written in a lane's load cycle (TR-1)
+pa_trk_chanmem_sva  c_commit_first_gap_cycle     a COMMIT written in the first gap cycle (TR-1)
+pa_trk_chanmem_sva  c_commit_last_gap_cycle      a COMMIT written in the last gap cycle (TR-1)
+pa_trk_chanmem_sva  c_commit_at_row_read         a COMMIT written to the commit row that a lane
+                                                 reads in the same cycle (TR-1)
+pa_trk_chanmem_sva  cover_event                  a channel's start or miss reported to control
+pa_trk_lane_sva     c_interval_end               an interval end
+pa_trk_lane_sva     c_fetch_dropped              a request still open when the fetch window
+                                                 closes at the gap
+pa_trk_lane_sva     c_dump_at_load               a dump waiting at the next channel's load
+pa_trk_lane_sva     c_sample_count_wrap          sample 2^32 - 1 processed
+pa_trk_lane_sva     c_sequence_wrap              a dump of SEQ 65,535 taken
+pa_trk_lane_sva     c_saturated_dump             a dump with saturated sums taken (TR-5)
+pa_trk_code_sva     c_host_write_in_burst        a host write granted while 12 or more lane
+                                                 sources request (TR-6)
+pa_trk_code_sva     c_every_source_requests      all 48 sources requesting in one cycle (TR-6)
+pa_trk_comb_sva     c_negative_rotation_0 to     a data sum that rounds to -32,768 or below taken
+                    c_negative_rotation_270      at each rotation, four points (TR-6)
+pa_trk_comb_sva     c_accumulator_saturated      a dump with saturated sums taken (TR-5)
+pa_trk_ctrl_sva     c_start_while_stopping       a START to a STOPPING channel
+pa_trk_record_sva   c_pop_when_full              a pop with 128 records in the FIFO
+pa_trk_record_sva   c_record_dropped             a record that finds the FIFO full
+=================== ============================ ==============================================
+
+``make coverage`` leaves out long_interval and acc_saturation, which take
+about half an hour each in the coverage model (``dv/trk/tests.mk`` gives
+their figures). A commit of N = 32 is therefore marked by long_commit and
+saturated sums by the lane's unit test saturation, and no covergroup bin
+follows a record with ACC_SAT set.
 
 4 Running the tests
 ===================
@@ -296,7 +387,9 @@ The following are not covered by any test:
   the top level. ``trk_lane:wraps`` runs one lane across both wraps, with its
   schedule started 42 blocks before the wrap and SEQ written near 2^16 into
   the stored state;
-* line, branch and cover-point coverage of the tracker, which ``make
-  coverage`` does not yet measure;
 * proofs of the invariants of section 2 that section 2.1 does not list;
 * the layout runs of the tracker.
+
+The coverage run leaves out acc_saturation and long_interval (section 3.1),
+so its figures hold no top-level record with ACC_SAT set. Both tests run in
+``make test``.
