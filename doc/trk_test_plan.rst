@@ -388,7 +388,8 @@ The following are not covered by any test:
   schedule started 42 blocks before the wrap and SEQ written near 2^16 into
   the stored state;
 * proofs of the invariants of section 2 that section 2.1 does not list;
-* the layout runs of the tracker.
+* the assembled block's layout, since ``make pnr`` lays the tracker out unit
+  by unit (see the tracker's layout document).
 
 The coverage run leaves out acc_saturation and long_interval (section 3.1),
 so its figures hold no top-level record with ACC_SAT set. Both tests run in

@@ -85,11 +85,11 @@ that measured it, and the limits are the requirements'.
 | Standard-cell area, minimal build | 13,137 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
 | Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +183 ps default, +158 ps minimal; estimate +273 ps default, +246 ps minimal | 0 ps | `make synth` |
-| Line and branch coverage of the RTL, by lcov | 100.0% of 1,871 lines, 99.1% of 6,152 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
+| Line and branch coverage of the RTL outside `rtl/trk/`, by lcov | 100.0% of 1,871 lines, 99.1% of 6,156 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
-| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +16.7 ps (pa_frontend, slow corner), worst hold slack +11.5 ps (pa_fft, fast corner) | no violation, no negative slack | `make pnr` |
-| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +18.1 ps (pa_frontend, slow corner), worst hold slack +27.9 ps (pa_code, fast corner) | no violation, no negative slack | `make pnr` |
+| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +56.6 ps (pa_nc, slow corner), worst hold slack +11.9 ps (pa_nc, fast corner), 18,700 µm² of standard cells with 29,362 hold buffers (front end counted twice) | no violation, no negative slack | `make pnr` |
+| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +72.4 ps (pa_ctrl, slow corner), worst hold slack +16.9 ps (pa_code, fast corner); with the unchanged units of the default build, 16,911 µm² of standard cells with 27,570 hold buffers | no violation, no negative slack | `make pnr` |
 | Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
 The setup slack in the synthesis row is taken after area recovery, which
@@ -108,9 +108,10 @@ end of every interval combines the two components coherently into a record
 for the host's tracking loops. Twelve lanes each serve four channels, one
 sample a cycle, while the next block of 256 sample pairs fills.
 
-The block is not released. Every unit is in RTL and runs at the top level,
-and layout, coverage and proofs are still to come. The version field of the
-ID register reads 0.1.
+This is release 1.0. The version field of the ID register reads 1.0 (major 1,
+minor 0), as section 7.2 of the specification gives. Its open items, among
+them a standard-cell area after layout above the specification's limit, are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
  adc_valid, port 0, port 1 --> pa_trk_input: rate check, sample counter, block buffer 2 x 256 pairs, slot schedule
@@ -150,8 +151,8 @@ C register header is [sw/pa_trk_regs.h](sw/pa_trk_regs.h).
 
 ### Measured results
 
-The results below were measured on the current design. Each names the make
-target that measured it, and the limits are the specification's.
+The results below were measured on release 1.0. Each names the make target
+that measured it, and the limits are the specification's.
 
 | Item | Measured | Limit | Target |
 |---|---|---|---|
@@ -161,11 +162,16 @@ target that measured it, and the limits are the specification's.
 | Implementation loss of the prompt SNR at 40 dB-Hz against the NumPy correlator, NCOs at the true rates | C/A data 0.15 dB; L5 data 0.06, pilot 0.22, combined 0.15 dB; E5a data 0.09, pilot -0.01, combined 0.05 dB; E1 data 0.05, pilot 0.10, combined 0.16 dB | 0.5 dB | `make targets` |
 | Combining gain of the combined over the pilot prompt SNR at 40 dB-Hz | L5 2.78 dB and E5a 2.65 dB with 1 ms intervals, E1 2.95 dB with 4 ms (figure built as known issue 3 of the tracker describes) | 2.5 dB | `make targets` |
 | Closed loop through a Doppler ramp | 12 channels, C/A and E1 on port 0, L5 and E5a on port 1, in lock for 51 to 52 ms, carrier phase error at most 20.8 degrees, code error within the spacing | at least 8 channels on both ports, 50 ms | `make targets` |
-| Standard-cell area | 23,103 µm² | 25,000 µm² | `make synth` |
+| Standard-cell area, synthesis | 23,094 µm² | 25,000 µm² | `make synth` |
+| Standard-cell area after layout, units counted with 12 lanes and 3 channel memories | 35,861 µm², of which 5,980 µm² are port buffers and 5,323 µm² are 63,034 hold buffers (missed, known issue 1 of the tracker) | 25,000 µm² | `make pnr` |
 | SRAM macros | 284,928 bits | 327,680 bits | `make synth` |
-| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +59.6 ps, estimate +50.8 ps | 0 ps | `make synth` |
-| Unit tests of the lane and the combiner against models of their own | 19 and 10 runs pass | all | `make test` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +36.6 ps, estimate +5.8 ps | 0 ps | `make synth` |
+| Layout of the seven units (input, lane, channel memory, code RAM, combiner, record FIFO, controller) | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +129.2 ps (pa_trk_chanmem, slow corner), worst hold slack +17.9 ps (pa_trk_code, fast corner); the lane's path into the words in force keeps +453.4 ps at the slow corner | no violation, no negative slack | `make pnr` |
+| Unit tests of the lane and the combiner against models of their own | 21 and 10 runs pass | all | `make test` |
+| Proofs of the record FIFO, code RAM arbiter, sample input, channel memory and command stamps | 12 properties in 6 proofs, all unbounded, and 2 cover runs that reach the counter wraps | all | `make formal` |
+| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (99.3% and 98.9% before), all 95 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker) | 90%, 90% | `make coverage` |
 | Mutants of `dv/trk/mutants/mutants.tsv` | 25 killed, 3 proved equivalent, 2 waived, of 30 | at most 2 waived | `make mutants` |
+| Gate-level test and start from unknown values, synthesized netlist | smoke's records equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
 ## Layout
 
@@ -173,7 +179,7 @@ target that measured it, and the limits are the specification's.
 |---|---|
 | rtl/ | acquisition RTL by unit, tracker RTL in `rtl/trk/`, shared package, interfaces and RAM wrappers, file lists `rtl/pa_rtl.f` and `rtl/pa_trk.f`, simulation models of the macros in `rtl/macros/` |
 | dv/ | acquisition testbench `dv/tb/` (with the shared plant and APB host), unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point models `dv/model/`, mutant table `dv/mutants/`; tracker testbench, unit testbenches, checkers and mutant table in `dv/trk/` |
-| formal/ | proof harnesses of the coherent RAM guard, the queues and the input index counter |
+| formal/ | proof harnesses of the acquisition engine (coherent RAM guard, queues, input index counter) and of the tracker (record FIFO, code RAM arbiter, sample input, channel memory, command stamps) |
 | doc/ | specifications, design review, test plans, coverage, layout, known issues |
 | syn/ | constraints and layout settings |
 | sw/ | register headers |
@@ -197,24 +203,27 @@ unit and top-level test of `dv/tests.mk`, `dv/unit/*/tests.mk`,
 40 detection and implementation-loss trials of the acquisition engine and the
 tracker's loss, combining-gain and closed-loop trials, checks both elaborated
 designs for latches, loops and undriven or multiply driven nets, runs the
-proofs of `formal/`, measures the acquisition engine's line and branch
-coverage and runs the mutants of `dv/mutants/mutants.tsv` and
-`dv/trk/mutants/mutants.tsv`. Further targets are `synth`, `gl` and `pnr`,
-which need the ASAP7 platform of the layout flow and run outside continuous
-integration. `make synth` synthesizes both blocks. `make gl` runs the
-gate-level test and the start from unknown values on the synthesized netlist
-of each build of the acquisition engine, in about two minutes with synthesis.
-The acquisition engine is past the size at which the layout flow takes a
-whole block, so `make pnr` lays it out unit by unit (pa_frontend, pa_code,
-pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl) from the flat-port wrappers in
-`syn/units/`, with the one config `syn/config.mk` and the one constraint file
-`syn/pa_top.sdc`, then signs off each unit at the slow and fast corners and
-proves its routed netlist equal to its RTL. The minimal build lays out again
-pa_frontend, pa_code and pa_ctrl, the units that take a build parameter, and
-[doc/layout.rst](doc/layout.rst) gives the port budgets and the results of
-every unit. The tracker has not been laid out, and
-[doc/trk_layout.rst](doc/trk_layout.rst) gives its synthesis results and the
-partition it will be laid out by. The tools that each step uses are listed in
+proofs of `formal/`, measures the line and branch coverage of both blocks
+and runs the mutants of `dv/mutants/mutants.tsv` and
+`dv/trk/mutants/mutants.tsv`. It takes longer than the half hour aimed at on
+eight cores (known issue 11 of the tracker). Further targets are `synth`, `gl`
+and `pnr`, which need the ASAP7 platform of the layout flow and run outside
+continuous integration. `make synth` synthesizes both blocks. `make gl` runs
+the gate-level tests and the start from unknown values on the synthesized
+netlist of each build of the acquisition engine and of the tracker, in about
+23 minutes with synthesis on a shared machine, most of it the tracker's
+smoke test. Both blocks are past the size at which the layout flow takes a
+whole block, so `make pnr` lays them out unit by unit from the flat-port
+wrappers in `syn/units/`, with the one config `syn/config.mk` and the one
+constraint file `syn/pa_top.sdc`, then signs off each unit at the slow and
+fast corners and proves its routed netlist equal to its RTL. The acquisition
+engine's units are pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and
+pa_ctrl, and the minimal build lays out again pa_frontend, pa_code and
+pa_ctrl, the units that take a build parameter. The tracker's are
+pa_trk_input, one pa_trk_lane, one pa_trk_chanmem, pa_trk_code, pa_trk_comb,
+pa_trk_record and pa_trk_ctrl. [doc/layout.rst](doc/layout.rst) and
+[doc/trk_layout.rst](doc/trk_layout.rst) give the port budgets and the results
+of every unit. The tools that each step uses are listed in
 [tools/README.rst](tools/README.rst).
 
 Open items of both blocks are listed in [doc/known_issues.rst](doc/known_issues.rst).
