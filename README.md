@@ -157,7 +157,7 @@ that measured it, and the limits are the specification's.
 | Item | Measured | Limit | Target |
 |---|---|---|---|
 | Records against the transaction-level model | every record of every top-level test and trial equal, bit for bit | every record | `make test`, `make targets` |
-| Record latency with nominal strobes and an empty FIFO, worst of all top-level tests | 2,250 cycles | 3,000 cycles | `make test` |
+| Record latency with nominal strobes and an empty FIFO, worst of all top-level tests | 2,252 cycles (block_edges) | 3,000 cycles | `make test` |
 | Samples lost or used twice | none, asserted in every test | none | `make test` |
 | Implementation loss of the prompt SNR at 40 dB-Hz against the NumPy correlator, NCOs at the true rates | C/A data 0.15 dB; L5 data 0.06, pilot 0.22, combined 0.15 dB; E5a data 0.09, pilot -0.01, combined 0.05 dB; E1 data 0.05, pilot 0.10, combined 0.16 dB | 0.5 dB | `make targets` |
 | Combining gain of the combined over the pilot prompt SNR at 40 dB-Hz | L5 2.78 dB and E5a 2.65 dB with 1 ms intervals, E1 2.95 dB with 4 ms (figure built as known issue 3 of the tracker describes) | 2.5 dB | `make targets` |
