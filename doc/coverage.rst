@@ -1,5 +1,5 @@
 ==============================
-Pasilla-ACQ code coverage
+Pasilla code coverage
 ==============================
 
 1 Measurement
@@ -12,9 +12,16 @@ the coverage data of the runs that passed with ``verilator_coverage``. The
 merged data is exported in lcov format (``verilator_coverage --write-info``),
 and lcov applies the exclusions and gives the line and branch figures. The
 target fails when a model does not build, a run fails, lcov stops on an error
-or a figure misses its target.
+or a figure of either block misses its target.
 
-The targets are given in the following table.
+Both blocks are measured in one run, from the runs of both test lists, and
+are reported apart. Pasilla-TRK is measured on ``rtl/trk/`` and Pasilla-ACQ on
+the rest of ``rtl/``, which also holds the modules that the two blocks share
+(the RAM wrappers and the package). lcov's ``--extract`` and ``--remove``
+split the export, and ``--summary`` with ``--fail-under-lines`` and
+``--fail-under-branches`` judges each part.
+
+The targets are given in the following table. They hold for each block.
 
 ====================== ==============================
 Measure                Required
@@ -90,23 +97,42 @@ Entry                                     Reason
                                           and its case items never count. The ctrl_regs test
                                           checks every mask by reading each job word back after
                                           writing all ones.
+``omit_lines`` on the three case items of ``tap_phase`` is called only from loops over the three
+``tap_phase`` in ``pa_trk_comb.sv``       taps, so each call is folded to a constant when the
+                                          model is built and its case items never count. Every
+                                          record of every tracker test checks the order of the
+                                          taps against the model.
+``omit_lines`` on the default arms of the ``pa_trk_ctrl`` decodes the command from the register
+cases on the command in                   address as START, STOP or COMMIT, so the default arm of a
+``pa_trk_ctrl_channels.sv`` and           case on the command never runs. ``pa_trk_chanmem_sva``
+``pa_trk_chanmem.sv``                     asserts that every command is one of the three.
 ``c_file_extensions = sv``                lcov 2.3 applies ``omit_lines`` to sources of the C
                                           family only, so SystemVerilog is listed there for the
-                                          exclusion above to act.
+                                          exclusions above to act.
 ========================================= ========================================================
+
+The settings file is applied once, when the export is read. The split by
+block is made without it, because lcov adds its ``include`` patterns to those
+of ``--extract``, which would put the shared modules into the tracker's
+figures.
 
 3 Cover points
 ==============
 
-The test plan's cover points are the ``cover property`` statements of the
-bound checkers in ``dv/sva/`` and the bins of the covergroups of
-``dv/tb/pa_tb_coverage.svh`` (test plan, section 2.1). Their counts are read
-from the merged coverage data, as the points of type ``user`` and
-``covergroup`` (``verilator_coverage --filter-type``), because a covergroup's
-``get_coverage()`` returns 0 in Verilator. A checker that is bound in several
-instances gives one point for each instance, and these are counted as one
-cover point, hit when any instance hit it. Every cover point must be hit at
-least once.
+The acquisition engine's cover points are the ``cover property`` statements
+of the bound checkers in ``dv/sva/`` and the bins of the covergroups of
+``dv/tb/pa_tb_coverage.svh`` (Pasilla-ACQ test plan, section 2.1). The
+tracker's are those of ``dv/trk/sva/`` and ``dv/trk/tb/pa_trk_tb_coverage.svh``
+(Pasilla-TRK test plan, section 3.1), and they are counted apart, by the
+folder of their source. Their counts are read from the merged coverage data,
+as the points of type ``user`` and ``covergroup`` (``verilator_coverage
+--filter-type``), because a covergroup's ``get_coverage()`` returns 0 in
+Verilator. A checker that is bound in several instances gives one point for
+each instance, and these are counted as one cover point, hit when any
+instance hit it. A checker bound to modules of different parameters (the
+tracker's three channel memory groups) is named with a parameter suffix in
+the data, and the suffix is dropped for the same reason. Every cover point
+must be hit at least once.
 
 4 Proofs
 ========
@@ -144,22 +170,27 @@ simulation, and the unit testbench ``index_counter`` runs narrow counters
 through their carries, so the line of the upper step is also hit in the
 coverage data.
 
-5 Results
-=========
+5 Pasilla-ACQ results
+=====================
 
-The figures below were measured by ``make coverage`` on the full test list:
-the 47 runs of the unit testbenches (code, ctrl_regs, fft, frontend,
-index_counter, mf, peak and seq) and the 84 top-level runs of 28 tests in both
-builds. All 131 runs passed. The totals reported by lcov, after the exclusions
-of section 2, are given in the following table.
+The figures below were measured by ``make coverage`` on the full test list.
+The acquisition engine's runs are the 47 runs of its unit testbenches (code,
+ctrl_regs, fft, frontend, index_counter, mf, peak and seq) and the 84
+top-level runs of 28 tests in both builds, and all 131 passed. The shared
+modules are also measured in the tracker's runs. The totals reported by lcov
+for ``rtl/`` outside ``rtl/trk/``, after the exclusions of section 2, are
+given in the following table.
 
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
 Lines                    1,871 / 1,871     100.0 %    90 %
-Branches                 6,094 / 6,152     99.1 %     90 %
+Branches                 6,098 / 6,156     99.1 %     90 %
 Cover points             74 / 74           all hit    all hit
 ======================== ================= ========== ==========
+
+The tracker's instances of ``pa_ram_sp`` add four branches, all hit, to the
+6,152 that the acquisition engine's runs alone give.
 
 The 74 cover points are the 13 cover properties and the 61 covergroup bins of
 the test plan. The branch total is large beside the line total because the
@@ -175,3 +206,61 @@ narrow counters of ``index_counter`` reach and which section 4 proves.
 ``make coverage`` prints the figures of each file with ``lcov --list``, and
 ``verilator_coverage --annotate`` on ``build/coverage/merged.dat`` marks the
 missed points in the sources.
+
+6 Pasilla-TRK results
+=====================
+
+The tracker's figures below were measured by ``make coverage`` on the same
+run: the 31 runs of its unit testbenches (trk_lane and trk_comb) and the 41
+top-level runs of 28 tests, less the two that ``COVERAGE_SKIP`` in
+``dv/trk/tests.mk`` leaves out. All runs passed. The totals reported by lcov
+for ``rtl/trk/``, after the exclusions of section 2, are given in the
+following table.
+
+======================== ================= ========== ==========
+Measure                  Hit / found       Result     Required
+======================== ================= ========== ==========
+Lines                    1,346 / 1,346     100.0 %    90 %
+Branches                 2,407 / 2,407     100.0 %    90 %
+Cover points             95 / 95           all hit    all hit
+======================== ================= ========== ==========
+
+The 95 cover points are the 27 cover properties of ``dv/trk/sva/`` and the 68
+covergroup bins of the test plan (Pasilla-TRK test plan, section 3.1). Before
+the exclusions of section 2, lcov gives 99.3 % of the lines and 98.9 % of the
+branches. The excluded arms are the command defaults that no command reaches
+and arms that Verilator cannot count: ``tap_phase``'s items are folded when
+the model is built, and the clamp arms of ``saturating_add`` and
+``combine_part`` end in a ``return``, behind which Verilator places their
+counters. The clamps themselves are reached, as the ACC_SAT, OUT_SAT and
+COMB_SAT records of the unit tests and their cover points show.
+
+long_interval and acc_saturation are left out of the coverage run because
+each simulates 13 to 16 million cycles, which take 1,875 s and 2,332 s of CPU
+in the coverage model, more than a CI run may take. In a run that included
+them, the tracker's lines and branches were also 100.0 %, and they added no
+line or branch that the other runs had missed. Both run in ``make test``.
+
+7 Run time
+==========
+
+Each build and run leaves its CPU seconds (user and system) in its status
+line, and ``make coverage`` sums them by block into
+``build/coverage/cpu_time``. The figures of the measured run, made with
+``make -j3 coverage`` on a machine shared with other work, are given in the
+following table.
+
+=============================== ========== ===========================================
+Step                            CPU        Longest item
+=============================== ========== ===========================================
+Acquisition engine, 13 builds   1,766 s    top, default build, 306 s
+Acquisition engine, 131 runs    2,692 s    top-level tests, 76 s
+Tracker, 3 builds               773 s      tb_trk, 428 s
+Tracker, 69 of 72 runs          5,088 s    signal_e1, 501 s
+=============================== ========== ===========================================
+
+The tracker's top-level model runs about 7,000 cycles a second, and its
+build is the longest single build, so ``make ci`` starts it first. The
+tracker's figure sums the 69 runs that passed in that measurement, without
+long_commit, block_edges and fetch_burst48, which were added later, and the
+wall time of the whole target at ``-j3`` was not measured.
