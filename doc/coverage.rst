@@ -256,11 +256,12 @@ Step                            CPU        Longest item
 Acquisition engine, 13 builds   1,766 s    top, default build, 306 s
 Acquisition engine, 131 runs    2,692 s    top-level tests, 76 s
 Tracker, 3 builds               773 s      tb_trk, 428 s
-Tracker, 69 of 72 runs          5,088 s    signal_e1, 501 s
+Tracker, 69 of 72 runs          5,614 s    signal_e1, 501 s
 =============================== ========== ===========================================
 
 The tracker's top-level model runs about 7,000 cycles a second, and its
 build is the longest single build, so ``make ci`` starts it first. The
-tracker's figure sums the 69 runs that passed in that measurement, without
-long_commit, block_edges and fetch_burst48, which were added later, and the
-wall time of the whole target at ``-j3`` was not measured.
+tracker's figure sums 69 runs of the last measurement. The runs of
+memory_start, fifo_full and long_commit were stopped before they ended and
+are not counted, and the wall time of the whole target at ``-j3`` was not
+measured.
