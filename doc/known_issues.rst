@@ -22,9 +22,9 @@ Item Subject                                    Status and reason
                                                 their assumption that the block's clock tree gives the
                                                 flops on both sides of a port the insertion delay of the
                                                 unit's own tree. The medians of the current layouts lie
-                                                within 17 ps (fast corner) and 35 ps (slow corner) of the
-                                                assumed figures, inside the range of 20 ps and 40 ps that
-                                                the constraints allow for (``make pnr``).
+                                                within 14.3 ps (fast corner) and 34.0 ps (slow corner) of
+                                                the assumed figures, inside the range of 20 ps and 40 ps
+                                                that the constraints allow for (``make pnr``).
 2    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no
@@ -53,24 +53,40 @@ Item Subject                                    Status and reason
 2 Pasilla-TRK open items
 ========================
 
-Pasilla-TRK is not released. Every unit is in RTL and runs at the top level,
-and the items below are open. None of them fails continuous integration. They
-are listed in the following table.
+The items below are open in release 1.0 of the tracker. Each is a missed
+target, a check that has not run, or a weakness found by a test, a probe or
+by reasoning. None of them fails continuous integration. They are listed in
+the following table.
 
 ==== ========================================== ============================================================
 Item Subject                                    Status and reason
 ==== ========================================== ============================================================
-1    Layout (``make pnr``)                      Not run. The block synthesizes to 166,753 cells
-                                                (``make synth``), past the 40,000 cells up to which the
-                                                flow takes a block whole, so it will be laid out unit by
-                                                unit as ``doc/trk_layout.rst`` describes. No hold timing,
-                                                routed timing or equivalence of a routed netlist has been
-                                                checked.
-2    Coverage, proofs and gate-level runs       Not run for the tracker. ``make coverage`` measures the
-                                                acquisition engine alone, ``make formal`` proves none of
-                                                the tracker's invariants, which only bound checkers
-                                                assert, and ``make gl`` does not take the tracker.
-3    Combining gain figure                      The judged figure of ``make targets`` is the
+1    Standard-cell area after layout            Missed. The block synthesizes to 23,094 µm² of standard
+                                                cells (``make synth``, limit 25,000 µm²), but its unit
+                                                layouts, counted with 12 lanes and 3 channel memories, hold
+                                                35,861 µm² (``make pnr``). Of the 12,766 µm² added,
+                                                5,980 µm² are the buffers that the flow puts on every unit
+                                                port and 5,323 µm² are 63,034 hold buffers, 52,395 of them
+                                                on paths from or to a unit port. Both exist mostly because
+                                                the block is laid out unit by unit. Two attempts were made:
+                                                a hold uncertainty of its own (20 ps, from 50 ps, with a
+                                                repair margin of 30 ps, from 35 ps) gave 37,138 µm², and
+                                                taking the hold uncertainty off the port paths, whose clock
+                                                range already covers the insertion spread, gave 35,861 µm².
+                                                Repairing input paths to a smaller margin, since they gain
+                                                hold between the estimate and the extracted layout, and
+                                                leaving the unit ports unbuffered have not been tried.
+2    Layout of the assembled block              Each unit meets its own sign-off and is proved equal to its
+                                                RTL (``doc/trk_layout.rst``), but pa_trk has not been laid
+                                                out whole, so the port budgets and the assumed insertion
+                                                delays are not checked on the assembled block. The
+                                                schedule broadcast to twelve lanes and the wide buses of the
+                                                channel memories are timed only at the unit ports.
+3    Untimed cell arcs at the fast corner       The sign-off's timer skips the A-to-Y arcs of the XOR2 and
+                                                XNOR2 cells of the fast-corner library (warning STA-1122 in
+                                                every sign-off log of both blocks), so hold paths through
+                                                those pins are not timed at the fast corner.
+4    Combining gain figure                      The judged figure of ``make targets`` is the
                                                 double-precision correlator's gain at 40 dB-Hz plus the
                                                 difference between the design's gain and the correlator's
                                                 on the same samples. The design's gain from its records
@@ -78,36 +94,66 @@ Item Subject                                    Status and reason
                                                 (L5 2.43 dB, E5a 3.09 dB, E1 2.79 dB, limit 2.5 dB), and
                                                 a records-only figure with a spread below 0.1 dB would
                                                 need about 20 times more intervals.
-4    Closed-loop Doppler ramp                   The architecture gives no ramp rate. The closed-loop
+5    Closed-loop Doppler ramp                   The architecture gives no ramp rate. The closed-loop
                                                 trial ramps at 100 Hz/s at L1/E1 and 74.7 Hz/s at L5/E5a
                                                 from 10 ms to 40 ms. At 150 Hz/s one E1 channel reached a
                                                 phase error of 37 degrees against the 45-degree lock
                                                 criterion of the trial.
-5    Counter wraps                              No test runs the sample counter past 2^32 or a sequence
-                                                number past 2^16.
-6    Mutants T11 and T15                        Waived in ``dv/trk/mutants/waivers.tsv``: the first sets
+6    Counter wraps at the top level             The lane's unit test ``wraps`` runs channels across the
+                                                wrap of the block number and of the sequence number, and the
+                                                input proof starts the sample counter at any value. No
+                                                top-level test runs the counter past 2^32, which would take
+                                                about 2.1 x 10^10 cycles, and the lane test's channels use
+                                                generator codes only, so no code RAM fetch crosses the wrap.
+7    Mutants T11 and T15                        Waived in ``dv/trk/mutants/waivers.tsv``. The first sets
                                                 the spare bits of the stored lane state and the second the
                                                 current code word of an armed channel, and neither reaches
-                                                a record or a port, but no proof of that has been run.
-7    Missed start of a stopped channel          A STOP accepted before a missed start is detected leaves
-                                                the channel IDLE with no MISSED interrupt, as section 5.3
-                                                of the specification states, but no test makes that case.
-8    Lane timing margin                         The worst path of the block runs in each lane from the
-                                                code fraction through the carry of the code NCO and the
-                                                interval end into the load of the words in force. It meets
-                                                the clock with +59.6 ps (ideal clocks) and +50.8 ps (layout
-                                                estimate), below the 150 ps that the design keeps in the
-                                                estimate elsewhere (``make synth``). Splitting the NCO
-                                                recurrences and taking the load strobe off the restore
-                                                multiplexers did not reach it. Holding the words in two
-                                                banks, so that the interval end flips one select bit,
-                                                moved the worst path to the chip advance into the code
-                                                generators at +37.0 ps (ideal) and +0.5 ps (estimate), so
-                                                it was not kept. Computing the carry a cycle ahead has not
-                                                been tried.
-9    Run time of continuous integration         The whole test command took 44 minutes on a machine with
-                                                eight cores, against 11 minutes before the tracker, so it
-                                                exceeds the aim of half an hour. The closed-loop trial
-                                                alone simulates 21 million cycles, because its target
-                                                asks for 50 ms, and the E1 trial 10 million.
+                                                a record or a port by reasoning. A whole-block miter of each
+                                                against the unchanged RTL held in its base case, but its
+                                                induction failed because the memories of the two copies are
+                                                unrelated from a free start.
+8    Repeated command stamps                    A STOP or COMMIT keeps its 4-bit stamp in its row, so the
+                                                lane applies it again 17 to 24 blocks later and every 16
+                                                blocks after that. This changes nothing, because applying
+                                                the same command again leaves the channel as it was, but the
+                                                stamp proof does not cover the lane's commit path, and the
+                                                end of STOPPING in the controller compares 4-bit stamps,
+                                                which relies on blocks finishing one after another. That
+                                                order is asserted with whole block numbers in every test
+                                                and is not proved. The stamp proof assumes that the
+                                                filling block stays within one block of the next load's.
+9    Forced write of the record FIFO            The forced write of a record's second half in its third
+                                                cycle never changes the behaviour, because head reads never
+                                                hold the RAM port three cycles in a row, and proof copies
+                                                of the record FIFO without it still pass. It is kept as a
+                                                guard, and no test can show that it matters.
+10   Gate-level runs                            ``make gl`` runs the tracker's netlist with one seed, and
+                                                its smoke test uses 2 of the 48 channels. The bound checkers
+                                                do not run at gate level, because the netlist has no unit
+                                                hierarchy.
+11   Run time of continuous integration         Missed. ``make ci`` holds every check in one pool of job
+                                                slots and starts the longest runs first, and mutant runs
+                                                stop at their first failed check, but the checks add up to
+                                                about 340 CPU minutes (simulator and Verilator runs, proofs
+                                                and coverage builds, measured one check at a time on a
+                                                shared machine). A run of ``.ci/run`` on a clean clone with
+                                                eight cores, which shared the machine with other work for
+                                                its first 45 minutes, had ended after 55 minutes the 16
+                                                coverage models, 158 of the 202 coverage runs, the 15
+                                                proofs, the 60 mutant rows and the tracker's 5 trials,
+                                                none failed, with about 100 CPU minutes of tests and trials
+                                                left, so the whole takes about 70 minutes against the aim
+                                                of 30. A run held to two cores was stopped after 37
+                                                minutes, and from the CPU total it would take about 170
+                                                minutes, past the aim of 100 and the two hours after which
+                                                CI stops. About a third of the total is the coverage runs
+                                                under Verilator, which take up to five times the
+                                                simulator's time for the same tracker test.
+12   Coverage runs left out                     The tracker's tests long_interval and acc_saturation
+                                                simulate 13 million cycles each and are left out of the
+                                                coverage runs (``COVERAGE_SKIP`` in ``dv/trk/tests.mk``),
+                                                because under Verilator one of them alone took over half an
+                                                hour. Both run in the simulator in every CI run. Their cover
+                                                points are reached by long_commit (a commit of N = 32) and
+                                                by the lane checker's cover of a saturated dump.
 ==== ========================================== ============================================================
