@@ -210,36 +210,37 @@ missed points in the sources.
 6 Pasilla-TRK results
 =====================
 
-The tracker's figures below were measured by ``make coverage`` on the same
-run: the 31 runs of its unit testbenches (trk_lane and trk_comb) and the 41
-top-level runs of 28 tests, less the two that ``COVERAGE_SKIP`` in
-``dv/trk/tests.mk`` leaves out. All runs passed. The totals reported by lcov
-for ``rtl/trk/``, after the exclusions of section 2, are given in the
-following table.
+The tracker's figures below were measured in the same run, on its 71 runs:
+the 31 runs of its unit testbenches (trk_lane and trk_comb) and 40 top-level
+runs of 26 tests. The test list holds two more top-level tests, which
+``COVERAGE_SKIP`` in ``dv/trk/tests.mk`` leaves out. All 71 runs passed. The
+totals reported by lcov for ``rtl/trk/``, after the exclusions of section 2,
+are given in the following table.
 
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
 Lines                    1,346 / 1,346     100.0 %    90 %
 Branches                 2,407 / 2,407     100.0 %    90 %
-Cover points             95 / 95           all hit    all hit
+Cover points             94 / 94           all hit    all hit
 ======================== ================= ========== ==========
 
-The 95 cover points are the 27 cover properties of ``dv/trk/sva/`` and the 68
-covergroup bins of the test plan (Pasilla-TRK test plan, section 3.1). Before
-the exclusions of section 2, lcov gives 99.3 % of the lines and 98.9 % of the
-branches. The excluded arms are the command defaults that no command reaches
-and arms that Verilator cannot count: ``tap_phase``'s items are folded when
-the model is built, and the clamp arms of ``saturating_add`` and
-``combine_part`` end in a ``return``, behind which Verilator places their
-counters. The clamps themselves are reached, as the ACC_SAT, OUT_SAT and
-COMB_SAT records of the unit tests and their cover points show.
+The 94 cover points are the 27 cover properties of ``dv/trk/sva/`` and the 67
+covergroup bins of the tracker's test plan (Pasilla-TRK test plan, section
+3.1). Before the exclusions of section 2, lcov gave 99.3 % of the lines and
+98.9 % of the branches. The excluded arms are the command defaults that no
+command reaches and arms that Verilator cannot count: ``tap_phase``'s items
+are folded when the model is built, and the clamp arms of ``saturating_add``
+and ``combine_part`` end in a ``return``, behind which Verilator places their
+counters. The clamps themselves are reached, as the saturated records of the
+unit tests and the cover points ``c_saturated_dump`` and
+``c_accumulator_saturated`` show.
 
 long_interval and acc_saturation are left out of the coverage run because
-each simulates 13 to 16 million cycles, which take 1,875 s and 2,332 s of CPU
-in the coverage model, more than a CI run may take. In a run that included
-them, the tracker's lines and branches were also 100.0 %, and they added no
-line or branch that the other runs had missed. Both run in ``make test``.
+they simulate 13 and 16 million cycles, which took 1,875 s and 2,332 s of CPU
+in the coverage model, each more than a CI run may take. An earlier run of
+the whole list with both of them gave the same line and branch totals, so
+they reach nothing that the other runs miss. Both run in ``make test``.
 
 7 Run time
 ==========
@@ -253,15 +254,15 @@ following table.
 =============================== ========== ===========================================
 Step                            CPU        Longest item
 =============================== ========== ===========================================
-Acquisition engine, 13 builds   1,766 s    top, default build, 306 s
-Acquisition engine, 131 runs    2,692 s    top-level tests, 76 s
-Tracker, 3 builds               773 s      tb_trk, 428 s
-Tracker, 69 of 72 runs          5,614 s    signal_e1, 501 s
+Acquisition engine, 13 builds   1,676 s    top, default build, 297 s
+Acquisition engine, 131 runs    2,668 s    top, tiered_e1, 235 s
+Tracker, 3 builds               729 s      trk, 427 s
+Tracker, 71 runs                3,892 s    signal_e1, 493 s
+Total                           8,965 s
 =============================== ========== ===========================================
 
 The tracker's top-level model runs about 7,000 cycles a second, and its
-build is the longest single build, so ``make ci`` starts it first. The
-tracker's figure sums 69 runs of the last measurement. The runs of
-memory_start, fifo_full and long_commit were stopped before they ended and
-are not counted, and the wall time of the whole target at ``-j3`` was not
-measured.
+build is the longest single build, so ``make ci`` starts it first. The whole
+target was not timed in one piece for this run, which was stopped once and
+completed with its remaining 26 runs. The earlier run with long_interval and
+acc_saturation took 5,141 s of wall time at ``-j3``, with 12,959 s of CPU.
