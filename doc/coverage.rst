@@ -227,8 +227,9 @@ Cover points             94 / 94           all hit    all hit
 
 The 94 cover points are the 27 cover properties of ``dv/trk/sva/`` and the 67
 covergroup bins of the tracker's test plan (Pasilla-TRK test plan, section
-3.1). Before the exclusions of section 2, lcov gave 99.3 % of the lines and
-98.9 % of the branches. The excluded arms are the command defaults that no
+3.1). Without the tracker's exclusions of section 2, lcov gives 98.8 % of the
+lines (1,349 of 1,365) and 98.6 % of the branches (2,413 of 2,448). The
+excluded arms are the command defaults that no
 command reaches and arms that Verilator cannot count: ``tap_phase``'s items
 are folded when the model is built, and the clamp arms of ``saturating_add``
 and ``combine_part`` end in a ``return``, behind which Verilator places their
