@@ -169,7 +169,7 @@ that measured it, and the limits are the specification's.
 | Layout of the seven units (input, lane, channel memory, code RAM, combiner, record FIFO, controller) | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +129.2 ps (pa_trk_chanmem, slow corner), worst hold slack +17.9 ps (pa_trk_code, fast corner); the lane's path into the words in force keeps +453.4 ps at the slow corner | no violation, no negative slack | `make pnr` |
 | Unit tests of the lane and the combiner against models of their own | 21 and 10 runs pass | all | `make test` |
 | Proofs of the record FIFO, code RAM arbiter, sample input, channel memory and command stamps | 12 properties in 6 proofs, all unbounded, and 2 cover runs that reach the counter wraps | all | `make formal` |
-| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (99.3% and 98.9% before), all 95 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker) | 90%, 90% | `make coverage` |
+| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (98.8% and 98.6% before), all 94 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker) | 90%, 90% | `make coverage` |
 | Mutants of `dv/trk/mutants/mutants.tsv` | 25 killed, 3 proved equivalent, 2 waived, of 30 | at most 2 waived | `make mutants` |
 | Gate-level test and start from unknown values, synthesized netlist | smoke's records equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
