@@ -32,6 +32,12 @@ MACRO_SOURCES = $(call list_files,$(MACRO_LIST))
 TRK_TOP        := pa_trk
 TRK_LIST       := rtl/pa_trk.f
 
+# ---- Mitigation front end ----
+# Pasilla-MIT has one build and its own file list, top-level testbench and
+# unit testbenches.
+MIT_TOP        := pa_mit
+MIT_LIST       := rtl/pa_mit.f
+
 # ---- Builds ----
 BUILDS                 := default minimal
 BUILD_PARAMETERS       := PORT1_EN BOC_DIRECT_EN BLANKING_EN
@@ -122,12 +128,15 @@ elab:
 
 # ---- Tests ----
 # A test is TESTBENCH:TEST:SEED:BUILD. The testbench "top" is dv/tb/tb.f with
-# module tb_top and "trk" is dv/trk/tb/tb.f with module tb_trk. A name
-# trk_NAME is dv/trk/unit/NAME/tb.f and any other name dv/unit/NAME/tb.f,
-# each with module tb_<name>. The tracker has one build, named default.
+# module tb_top, and "trk" and "mit" are dv/trk/tb/tb.f and dv/mit/tb/tb.f
+# with modules tb_trk and tb_mit. A name trk_NAME or mit_NAME is
+# dv/trk/unit/NAME/tb.f or dv/mit/unit/NAME/tb.f and any other name
+# dv/unit/NAME/tb.f, each with module tb_<name>. The tracker and the
+# mitigation front end have one build each, named default.
 # Test lists add entries with TESTS += ... in the fragments below.
 TESTS ?=
--include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk dv/trk/tests.mk dv/trk/unit/*/tests.mk))
+-include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk dv/trk/tests.mk dv/trk/unit/*/tests.mk \
+                           dv/mit/tests.mk dv/mit/unit/*/tests.mk))
 
 TEST_DIR     := $(BUILD_DIR)/test
 TEST_TIMEOUT ?= 3600
@@ -140,11 +149,14 @@ PASS_PATTERN ?= ^TEST( [^ ]+)? PASSED
 TB_PARAMETERS_top ?= $(BUILD_PARAMETERS)
 TB_DUT_top        ?= $(TOP)
 TB_DUT_trk        ?= $(TRK_TOP)
+TB_DUT_mit        ?= $(MIT_TOP)
 
 test_field = $(word $(2),$(subst :, ,$(1)))
 test_name  = $(subst :,.,$(1))
-tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f,$(if $(filter trk,$(1)),dv/trk/tb/tb.f, \
-               $(if $(filter trk_%,$(1)),dv/trk/unit/$(patsubst trk_%,%,$(1))/tb.f,dv/unit/$(1)/tb.f)))
+tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f, \
+               $(if $(filter trk mit,$(1)),dv/$(1)/tb/tb.f, \
+               $(if $(filter trk_% mit_%,$(1)),dv/$(firstword $(subst _, ,$(1)))/unit/$(patsubst $(firstword $(subst _, ,$(1)))_%,%,$(1))/tb.f, \
+               dv/unit/$(1)/tb.f)))
 tb_params  = $(filter $(addsuffix =%,$(TB_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
 
 # A run passes when the simulator exits with 0 and the testbench printed its
@@ -175,7 +187,7 @@ test: $(TEST_STATUS)
 	test $$failed -eq 0
 
 # ---- Detection and implementation-loss trials ----
--include dv/targets.mk dv/trk/targets.mk
+-include dv/targets.mk dv/trk/targets.mk dv/mit/targets.mk
 
 # ---- Synthesis ----
 SYNTH_DIR := $(BUILD_DIR)/synth

@@ -1,0 +1,24 @@
+// Synthesizable sources of pa_mit, paths from the repository root
+rtl/pkg/pa_pkg.sv
+rtl/mit/pkg/pa_mit_pkg.sv
+rtl/if/pa_apb_if.sv
+rtl/mit/if/pa_mit_stream_if.sv
+rtl/mit/if/pa_mit_blank_if.sv
+rtl/mit/if/pa_mit_notch_if.sv
+rtl/mit/if/pa_mit_requant_if.sv
+rtl/ram/pa_ram_1r1w.sv
+
+// Pulse blanker
+rtl/mit/blank/pa_mit_blank.sv
+
+// Notch stages
+rtl/mit/notch/pa_mit_notch.sv
+
+// Requantizer
+rtl/mit/requant/pa_mit_requant.sv
+
+// Control
+rtl/mit/ctrl/pa_mit_ctrl.sv
+
+// Top level
+rtl/mit/top/pa_mit.sv
