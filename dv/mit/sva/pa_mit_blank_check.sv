@@ -1,0 +1,125 @@
+// ============================================================================
+// pa_mit_blank_check.sv : checker of the blank rule and the delay line
+// ============================================================================
+
+module pa_mit_blank_check
+  import pa_mit_pkg::*;
+#(
+    localparam int LAST  = 7,
+    localparam int DEPTH = DELAY_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    pa_mit_stream_if.sink   in_stream,
+    pa_mit_stream_if.source out_stream,
+    pa_mit_blank_if.unit    unit,
+
+    input logic [    LAST:1] valid_pipe,
+    input logic [    LAST:1] empty_pipe,
+    input logic              flag_valid,
+    input logic              over,
+    input logic              out_enable,
+    input logic [ PRE_W-1:0] out_pre,
+    input logic [HOLD_W-1:0] out_hold,
+    input logic              restart_out
+);
+
+  // --------------------------------------------------------------------------
+  // Strobes and delay
+  // --------------------------------------------------------------------------
+  property strobe_spacing;
+    @(posedge clk) disable iff (!rst_n) in_stream.valid |=> !in_stream.valid [* (STROBE_SPACING - 1)];
+  endproperty
+
+  property output_follows_input;
+    @(posedge clk) disable iff (!rst_n) in_stream.valid |-> ##BLANK_LATENCY out_stream.valid;
+  endproperty
+
+  property output_has_input;
+    @(posedge clk) disable iff (!rst_n) out_stream.valid |-> $past(
+        in_stream.valid, BLANK_LATENCY
+    );
+  endproperty
+
+  assert property (strobe_spacing);
+  assert property (output_follows_input);
+  assert property (output_has_input);
+
+  // --------------------------------------------------------------------------
+  // Shadow of the blank rule
+  // --------------------------------------------------------------------------
+  // The flags are kept by sample number, and the hold part is taken from the
+  // number of the last over sample that left, with no saturation.
+  logic [DEPTH-1:0] shadow;
+  logic [     31:0] leaving;
+  logic [     31:0] last_over;
+  logic             have_last;
+  logic             live;
+  logic             pre_hit;
+  logic             hold_hit;
+  logic             expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow <= '0;
+    end else if (flag_valid) begin
+      shadow <= {shadow[DEPTH-2:0], over};
+    end
+  end
+
+  assign live     = valid_pipe[LAST] && !empty_pipe[LAST] && !unit.load;
+  assign pre_hit  = (shadow >> (DELAY_SAMPLES - int'(out_pre))) != '0;
+  assign hold_hit = have_last && (leaving - last_over <= 32'(out_hold));
+  assign expected = live && out_enable && (pre_hit || hold_hit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaving   <= '0;
+      last_over <= '0;
+      have_last <= 1'b0;
+    end else begin
+      if (valid_pipe[LAST]) begin
+        leaving <= leaving + 1'b1;
+      end
+      if (restart_out) begin
+        have_last <= 1'b0;
+      end else if (live && shadow[DEPTH-1]) begin
+        last_over <= leaving;
+        have_last <= 1'b1;
+      end
+    end
+  end
+
+  property blank_rule;
+    @(posedge clk) disable iff (!rst_n) live |=> out_stream.blank == $past(
+        expected
+    );
+  endproperty
+
+  assert property (blank_rule);
+
+  // --------------------------------------------------------------------------
+  // Output values
+  // --------------------------------------------------------------------------
+  property empty_is_blank;
+    @(posedge clk) disable iff (!rst_n)
+      out_stream.valid && out_stream.empty |-> out_stream.blank && !out_stream.apply;
+  endproperty
+
+  property blank_is_zero;
+    @(posedge clk) disable iff (!rst_n)
+      out_stream.valid && out_stream.blank |-> out_stream.i == '0 && out_stream.q == '0;
+  endproperty
+
+  property quiet_between_strobes;
+    @(posedge clk) disable iff (!rst_n)
+      !out_stream.valid |-> out_stream.i == '0 && out_stream.q == '0 && !out_stream.blank
+                            && !out_stream.empty && !out_stream.apply && !out_stream.window;
+  endproperty
+
+  assert property (empty_is_blank);
+  assert property (blank_is_zero);
+  assert property (quiet_between_strobes);
+
+endmodule
