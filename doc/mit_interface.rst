@@ -434,18 +434,19 @@ radially, never discarded, so its frequency part still acts.
 2. ``S = WH_r^2 + WH_i^2``, with 32 fraction bits. If
    ``S <= 2^32 - 2^16``, the result is ``W``;
 3. otherwise ``delta = S - (2^32 - 2^16)``, ``p`` is the position of its
-   leading one and ``c = 1 - 2^-(31-p)``. Each part of ``WH`` is multiplied by
-   ``c`` and rounded toward zero, that is
-   ``WH - ceil(WH / 2^(31-p))`` for ``WH >= 0`` and
-   ``WH - floor(WH / 2^(31-p))`` for ``WH < 0``. The result is that value
-   times 2^8, with the 8 lower bits of ``Z`` clear.
+   leading one, ``k = max(31 - p, 1)`` and ``c = 1 - 2^-k``. Each part of
+   ``WH`` is multiplied by ``c`` and rounded toward zero, that is
+   ``WH - ceil(WH / 2^k)`` for ``WH >= 0`` and ``WH - floor(WH / 2^k)`` for
+   ``WH < 0``. The result is that value times 2^8, with the 8 lower bits of
+   ``Z`` clear.
 
-The rule keeps the bound because ``2^-(31-p) >= delta``, so
-``0 <= c <= 1 - delta``, and rounding toward zero shrinks each part. The result
-therefore has ``abs(ZH)^2 <= (1 - delta)^2 (B + delta)``, which is at most
-``B`` for ``B >= 1/2`` and ``0 <= delta < 1``, since its derivative in
-``delta``, ``(1 - delta)(1 - 2B - 3 delta)``, is never positive there. A
-scaled update ends inside the bound by about ``delta``.
+The rule keeps the bound. Rounding toward zero shrinks each part, so the
+result has ``abs(ZH)^2 <= c^2 S``. For ``k = 31 - p``, ``2^-k >= delta`` gives
+``c <= 1 - delta`` and ``c^2 S <= (1 - delta)^2 (B + delta)``, which is at
+most ``B`` for ``B >= 1/2`` and ``0 <= delta < 1``, since its derivative in
+``delta``, ``(1 - delta)(1 - 2B - 3 delta)``, is never positive there. For
+``k = 1``, ``c^2 S < 2 / 4 <= B``. A scaled update ends inside the bound by
+about ``delta``, and a far one is halved, so its angle is kept.
 
 4.5 Lock detection
 ------------------
@@ -539,7 +540,9 @@ before the mark arrived. In every case ``DZ[n] = 0``, while ``DZ[n-2]`` and
 The load strobe of an IMMEDIATE APPLY in cycle ``c`` sets the settings in
 force to the pending ones and every state value to its start value at the end
 of the cycle. ``Z`` holds ``bound(z_start)`` from cycle ``c + 4``, and the
-old ``Z`` until then. A lock state that was set clears in cycle ``c + 1``,
+old ``Z`` until then. A second load in cycles ``c + 1`` to ``c + 3`` takes
+over, so ``Z`` keeps its old value until the fourth cycle after the second
+load. A lock state that was set clears in cycle ``c + 1``,
 with lock_changed high in that cycle.
 
 A sample that entered the stage in cycles ``c - 2`` to ``c`` leaves it empty,
@@ -660,7 +663,8 @@ with ``G`` = PERIOD, ends the loop period, and
 * ``d = sign(err) * floor((|err| + h) / 2^s)``, with ``s`` = STEP,
   ``h = 2^(s - 1)`` for ``s > 0`` and ``h = 0`` for ``s = 0``, so that the
   step is rounded to nearest with halves away from zero;
-* ``g' = min(max(g + d, -2048), 1023)``.
+* ``g' = min(max(g + d, -2048), 1023)``, where ``g`` is the gain in force
+  when ``g'`` comes into force.
 
 ``lg`` is a logarithm in the gain's unit, 1/256 octave, taken piecewise
 linear between powers of two. For ``x >= 1`` with ``b = floor(log2 x)``,
@@ -1138,12 +1142,13 @@ Write to APPLY, IMMEDIATE clear     BUSY is set in the cycle of completion
 ========
 
 While rst_n is low, adc_valid is ignored, out_valid, the output samples,
-the blank flags, pready and irq are low, and no APB transfer is taken. A transfer in progress when rst_n falls is dropped.
-Every register, staging and pending setting, counter and unit state returns
-to its reset value: SC, SEQUENCE, APPLIED_AT and IRQ_STATUS are zero, BUSY is
-clear, and every unit holds the start values of the reset settings, so both
-ports are disabled. Samples in the chains are dropped, and the delay lines
-read as empty, so the outputs of strobes 0 to 126 carry empty samples.
+the blank flags, pready and irq are low, and no APB transfer is taken. A
+transfer in progress when rst_n falls is dropped. Every register, staging and
+pending setting, counter and unit state returns to its reset value: SC,
+SEQUENCE, APPLIED_AT and IRQ_STATUS are zero, BUSY is clear, and every unit
+holds the start values of the reset settings, so both ports are disabled.
+Samples in the chains are dropped, and the delay lines read as empty, so the
+outputs of strobes 0 to 126 carry empty samples.
 
 The first cycle with rst_n high is a normal cycle: a strobe in it is accepted
 as strobe 0, and a setup phase in it is taken and completes as section 9.1

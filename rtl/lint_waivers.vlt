@@ -64,3 +64,23 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/ctrl/pa_trk_ctrl_family.sv" -match "
 // The lane's stored state leaves spare bits above its fields, written as
 // zero and never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/if/pa_trk_chan_if.sv" -match "*load_state*"
+
+// ----------------------------------------------------------------------------
+// Pasilla-MIT
+// ----------------------------------------------------------------------------
+
+// The mitigation package also serves the testbenches, so some constants have
+// no reader in the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/mit/pkg/pa_mit_pkg.sv"
+
+// The staging check takes whole register words and reads only the fields
+// that have a range.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mit/ctrl/pa_mit_ctrl_pkg.sv" -match "*function variable*"
+
+// Every link of a chain carries all the stream flags. The ADC samples are
+// never blanked or empty, so the blanker reads neither flag at its input, and
+// the output register ends the marks.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mit/if/pa_mit_stream_if.sv" -match "*'blank'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mit/if/pa_mit_stream_if.sv" -match "*'empty'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mit/if/pa_mit_stream_if.sv" -match "*'apply'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mit/if/pa_mit_stream_if.sv" -match "*'window'*"
