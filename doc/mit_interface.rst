@@ -185,19 +185,22 @@ The input side keeps four values besides the mean:
 * ``M``, the mean.
 
 Their start values are ``G = 4096``, ``R = 0``, ``X = 0`` and
-``M = MEAN_START * 2^12``. With ``c`` the result of section 3.1 and ``H`` and
-``L`` the HOLD and RUN_LIMIT in force, a sample of an enabled port is taken
-in the following steps.
+``M = MEAN_START * 2^12``. With ``c`` the result of section 3.1, ``h`` the
+same compare against half the threshold (``2 e > THRESHOLD``, or
+``e * 2^17 > FACTOR * M``, with blanking on), and ``H`` and ``L`` the HOLD and
+RUN_LIMIT in force, a sample of an enabled port is taken in the following
+steps.
 
 1. If ``X = 1``, the sample is in an escape. Its effective over flag ``v`` is
-   0, it adapts the mean, ``R' = 0`` and ``X' = c``. The escape ends with
-   the first sample that is not over, which still adapts the mean.
+   0, it adapts the mean, ``R' = 0`` and ``X' = h``. The escape ends with
+   the first sample whose envelope is at most half the threshold, which
+   still adapts the mean.
 2. Otherwise the sample is inside the input side's blanking window when
    ``w = c or (G <= H)``, and ``R1 = min(R + 1, 65535)`` if ``w`` is set,
    else ``R1 = 0``.
 3. If ``X = 0``, ``L > 0`` and ``R1 >= L``, the run has reached its limit. An
    escape starts with this sample: ``v = 0``, the sample adapts the mean,
-   ``R' = 0``, ``X' = c``, and the BLANK_LONG event of the port is raised.
+   ``R' = 0``, ``X' = h``, and the BLANK_LONG event of the port is raised.
 4. Otherwise ``v = c``, ``R' = R1`` and ``X' = 0``. The sample adapts the
    mean when ``c = 0`` and ``G > H``, that is when it is neither over nor
    within H samples after a sample with its effective over flag set.
@@ -205,8 +208,11 @@ in the following steps.
 
 ``L = 0`` disables the limit. Under a steady tone or after an RF gain step
 every sample is over, so the run reaches L, the effective over flags are
-cleared, and the mean rises until the threshold is above the envelope. The
-sample that reaches L raises BLANK_LONG whether or not it is itself over.
+cleared, and the mean rises until half the threshold reaches the envelope. The
+escape ends at half the threshold, and not at the threshold itself, because
+a mean that had just reached the envelope would let its ripple start a new
+run at once. The sample that reaches L raises BLANK_LONG whether or not it is
+itself over.
 
 A sample of a disabled port has ``v = 0``, changes none of the four values
 and raises no event. The input side holds its start values while the port is

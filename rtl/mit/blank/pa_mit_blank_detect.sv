@@ -128,6 +128,7 @@ module pa_mit_blank_detect
   // Over decision and escape
   // --------------------------------------------------------------------------
   logic                     compare;
+  logic                     above_half;
   logic                     in_window;
   logic                     limit_reached;
   logic                     over_2;
@@ -137,13 +138,20 @@ module pa_mit_blank_detect
   logic signed [DIFF_W-1:0] difference;
   logic        [MEAN_W-1:0] delta_2;
 
+  // An escape lasts while the envelope is above half the threshold. Ending
+  // it at the threshold itself left the mean just at a tone's envelope, whose
+  // ripple then started a new run at once, so the port stayed blanked.
   always_comb begin
     if (adaptive) begin
       compare = PRODUCT_W'({envelope_2, (FACTOR_FRAC + MEAN_FRAC)'(0)}) > product_2;
+      above_half = (PRODUCT_W + 1)'({envelope_2, (FACTOR_FRAC + MEAN_FRAC + 1)'(0)})
+                 > (PRODUCT_W + 1)'(product_2);
     end else begin
-      compare = envelope_2 > threshold;
+      compare    = envelope_2 > threshold;
+      above_half = {envelope_2, 1'b0} > (ENV_W + 1)'(threshold);
     end
     compare       = compare && blank_on;
+    above_half    = above_half && blank_on;
     in_window     = compare || in_hold_2;
     limit_reached = !escape && in_window && at_limit_2;
 
@@ -151,7 +159,7 @@ module pa_mit_blank_detect
       over_2      = 1'b0;
       adapt_2     = 1'b1;
       run_next    = '0;
-      escape_next = compare;
+      escape_next = above_half;
     end else begin
       over_2      = compare;
       adapt_2     = !compare && !in_hold_2;
