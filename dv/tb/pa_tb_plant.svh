@@ -96,26 +96,161 @@ class pa_tb_burst;
   endfunction
 endclass
 
+// ---- Complex tone ----
+// Power is a jammer-to-noise ratio in dB against the complex noise power.
+// The frequency drifts linearly from the onset, and a stop below 0 leaves the
+// tone on.
+class pa_tb_tone;
+  int     port;
+  real    frequency;
+  real    jnr;
+  longint onset;
+  longint stop;
+  real    drift;
+  real    phase;
+
+  function new(int port, real frequency, real jnr, longint onset = 0, real drift = 0.0,
+               longint stop = -1, real phase = 0.0);
+    this.port      = port;
+    this.frequency = frequency;
+    this.jnr       = jnr;
+    this.onset     = onset;
+    this.drift     = drift;
+    this.stop      = stop;
+    this.phase     = phase;
+  endfunction
+
+  function bit active(int port, longint k);
+    return this.port == port && k >= onset && (stop < 0 || k < stop);
+  endfunction
+
+  function real angle_at(longint k);
+    real two_pi = 2.0 * 3.14159265358979323846;
+    real time_s = real'(k - onset) / ADC_RATE;
+    return phase + two_pi * (frequency * time_s + 0.5 * drift * time_s * time_s);
+  endfunction
+endclass
+
+// ---- DME-like pulse pairs ----
+// Gaussian pulses with a half-amplitude width of 3.5 us, two to a pair 12 us
+// apart. Pairs come at explicit centres (the first pulse, in samples) or,
+// with a rate, at a mean gap of 1/rate jittered by up to +-jitter of it. The
+// train draws its gaps from its own generator, so the noise of the plant
+// stays the same with or without it.
+class pa_tb_pulse_train;
+  localparam real WIDTH = 3.5e-6;
+  localparam real SPACING = 12.0e-6;
+  localparam real REACH = 3.0;
+
+  int       port;
+  real      peak;
+  real      frequency;
+  real      rate;
+  real      jitter;
+  real      centres         [$];
+  pa_tb_rng rng;
+  real      generated;
+  real      spacing_samples;
+  real      width_samples;
+  real      coefficient;
+  int       next;
+
+  function new(int port, real peak, real frequency, real rate = 0.0, longint first = 0,
+               longint unsigned seed = 1, real jitter = 0.5);
+    this.port       = port;
+    this.peak       = peak;
+    this.frequency  = frequency;
+    this.rate       = rate;
+    this.jitter     = jitter;
+    rng             = new(seed);
+    generated       = real'(first);
+    spacing_samples = SPACING * ADC_RATE;
+    width_samples   = WIDTH * ADC_RATE;
+    coefficient     = 4.0 * $ln(2.0) / (width_samples * width_samples);
+    next            = 0;
+    if (rate > 0.0) centres.push_back(generated);
+  endfunction
+
+  function void add_pair(real centre);
+    int position = centres.size();
+    while (position > 0 && centres[position-1] > centre) position--;
+    centres.insert(position, centre);
+    next = 0;
+  endfunction
+
+  // Pairs with a first pulse up to `last`
+  function void extend(real last);
+    if (rate <= 0.0) return;
+    while (generated < last) begin
+      generated += ADC_RATE / rate * (1.0 + jitter * (2.0 * rng.uniform() - 1.0));
+      centres.push_back(generated);
+    end
+  endfunction
+
+  // Sum of the pulse amplitudes at sample k, 1.0 at a pulse peak
+  function real envelope(longint k);
+    real position = real'(k);
+    real reach = REACH * width_samples;
+    real sum = 0.0;
+    extend(position + reach);
+    while (next > 0 && centres[next-1] + spacing_samples + reach >= position) next--;
+    while (next < centres.size() && centres[next] + spacing_samples + reach < position) next++;
+    for (int p = next; p < centres.size() && centres[p] - reach <= position; p++) begin
+      real first_offset = position - centres[p];
+      real second_offset = first_offset - spacing_samples;
+      if (first_offset < reach && first_offset > -reach)
+        sum += $exp(-coefficient * first_offset * first_offset);
+      if (second_offset < reach && second_offset > -reach)
+        sum += $exp(-coefficient * second_offset * second_offset);
+    end
+    return sum;
+  endfunction
+endclass
+
 // ---- Plant ----
 // Complex noise of unit variance per component, quantized to 4 bits with a
-// fixed step that an AGC would hold at 2.5 LSB of noise.
+// fixed step that an AGC would hold at 2.5 LSB of noise, or to the codes of a
+// 10-bit ADC with a gain per port.
 class pa_tb_plant;
-  real            noise_sigma;
-  real            step;
-  bit             noise_on;
-  bit             keep_analog;
-  pa_tb_satellite satellites  [        $];
-  pa_tb_burst     bursts      [        $];
-  pa_tb_rng       rng         [NUM_PORTS];
-  real            analog_i    [NUM_PORTS] [$];
-  real            analog_q    [NUM_PORTS] [$];
+  localparam real ADC_FULL_SCALE = 512.0;
+  localparam int ADC_CODE_MAX = 511;
+  localparam int ADC_CODE_MIN = -512;
+
+  real              noise_sigma;
+  real              step;
+  bit               noise_on;
+  bit               keep_analog;
+  pa_tb_satellite   satellites      [        $];
+  pa_tb_burst       bursts          [        $];
+  pa_tb_rng         rng             [NUM_PORTS];
+  real              analog_i        [NUM_PORTS] [$];
+  real              analog_q        [NUM_PORTS] [$];
+
+  // ---- Tones, pulses and the 10-bit ADC ----
+  pa_tb_tone        tones           [        $];
+  pa_tb_pulse_train trains          [        $];
+  real              adc_gain        [NUM_PORTS];
+  bit               keep_reference;
+  real              reference_i     [NUM_PORTS] [$];
+  real              reference_q     [NUM_PORTS] [$];
+  real              envelope        [NUM_PORTS] [$];
+
+  // ---- Last sample drawn ----
+  // Signal plus noise without interference, and the pulse envelope
+  real              last_reference_i[NUM_PORTS];
+  real              last_reference_q[NUM_PORTS];
+  real              last_envelope   [NUM_PORTS];
 
   function new(longint unsigned seed);
-    noise_sigma = 1.0;
-    step        = 0.4;
-    noise_on    = 1;
-    keep_analog = 0;
-    for (int port = 0; port < NUM_PORTS; port++) rng[port] = new(seed + 7919 * (port + 1));
+    noise_sigma    = 1.0;
+    step           = 0.4;
+    noise_on       = 1;
+    keep_analog    = 0;
+    keep_reference = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rng[port]      = new(seed + 7919 * (port + 1));
+      adc_gain[port] = 0.0;
+    end
   endfunction
 
   function void add_satellite(pa_tb_satellite satellite);
@@ -124,6 +259,19 @@ class pa_tb_plant;
 
   function void add_burst(pa_tb_burst burst);
     bursts.push_back(burst);
+  endfunction
+
+  function void add_tone(pa_tb_tone tone);
+    tones.push_back(tone);
+  endfunction
+
+  function void add_pulse_train(pa_tb_pulse_train train);
+    trains.push_back(train);
+  endfunction
+
+  // Amplitude of a power given in dB over the complex noise power
+  function real relative_amplitude(real ratio_db);
+    return $sqrt(2.0 * noise_sigma * noise_sigma * (10.0 ** (ratio_db / 10.0)));
   endfunction
 
   function real amplitude(real cn0);
@@ -171,12 +319,36 @@ class pa_tb_plant;
         value_q += data * $sin(angle) + pilot * $sin(angle + satellite.pilot_phase);
       end
     end
+    last_reference_i[port] = value_i;
+    last_reference_q[port] = value_q;
+    last_envelope[port]    = 0.0;
     foreach (bursts[b]) begin
       pa_tb_burst burst = bursts[b];
       if (burst.port == port && k >= burst.first && k < burst.first + burst.length) begin
         real angle = two_pi * burst.frequency * real'(k) / ADC_RATE;
         value_i += burst.amplitude * $cos(angle);
         value_q += burst.amplitude * $sin(angle);
+      end
+    end
+    foreach (tones[t]) begin
+      pa_tb_tone tone = tones[t];
+      if (tone.active(port, k)) begin
+        real level = relative_amplitude(tone.jnr);
+        real angle = tone.angle_at(k);
+        value_i += level * $cos(angle);
+        value_q += level * $sin(angle);
+      end
+    end
+    foreach (trains[p]) begin
+      pa_tb_pulse_train train = trains[p];
+      if (train.port == port) begin
+        real level = train.envelope(k) * relative_amplitude(train.peak);
+        if (level > 0.0) begin
+          real angle = two_pi * train.frequency * real'(k) / ADC_RATE;
+          value_i += level * $cos(angle);
+          value_q += level * $sin(angle);
+          last_envelope[port] += level;
+        end
       end
     end
   endfunction
@@ -208,6 +380,58 @@ class pa_tb_plant;
     end
     sample_i = quantize(value_i);
     sample_q = quantize(value_q);
+  endfunction
+
+  // ---- 10-bit ADC ----
+  // For tones the gain puts the rms of signal, noise and tones at a quarter
+  // of full scale. For pulses it is set on the noise alone, at 1/16 of full
+  // scale, since the RF gain control is slower than a pulse, so pulses clip.
+  function void set_adc_gain_total(int port);
+    real power = noise_on ? 2.0 * noise_sigma * noise_sigma : 0.0;
+    foreach (satellites[s])
+    if (satellites[s].port == port) power += amplitude(satellites[s].cn0) ** 2;
+    foreach (tones[t]) if (tones[t].port == port) power += relative_amplitude(tones[t].jnr) ** 2;
+    adc_gain[port] = ADC_FULL_SCALE / 4.0 / $sqrt(power / 2.0);
+  endfunction
+
+  function void set_adc_gain_noise(int port);
+    adc_gain[port] = ADC_FULL_SCALE / 16.0 / noise_sigma;
+  endfunction
+
+  function int adc_code(int port, real value);
+    real scaled = value * adc_gain[port];
+    int  level;
+    if (scaled >= ADC_FULL_SCALE) return ADC_CODE_MAX;
+    if (scaled <= -ADC_FULL_SCALE) return ADC_CODE_MIN;
+    level = (scaled >= 0.0) ? int'($floor(scaled + 0.5)) : -int'($floor(-scaled + 0.5));
+    if (level > ADC_CODE_MAX) level = ADC_CODE_MAX;
+    if (level < ADC_CODE_MIN) level = ADC_CODE_MIN;
+    return level;
+  endfunction
+
+  function void adc_sample(int port, longint k, output int code_i, output int code_q);
+    real value_i;
+    real value_q;
+    if (adc_gain[port] == 0.0) pa_tb_log::error($sformatf("port %0d: ADC gain not set", port));
+    analog_sample(port, k, value_i, value_q);
+    if (keep_reference) begin
+      while (reference_i[port].size() < k) begin
+        reference_i[port].push_back(0.0);
+        reference_q[port].push_back(0.0);
+        envelope[port].push_back(0.0);
+      end
+      if (k < reference_i[port].size()) begin
+        reference_i[port][k] = last_reference_i[port];
+        reference_q[port][k] = last_reference_q[port];
+        envelope[port][k]    = last_envelope[port];
+      end else begin
+        reference_i[port].push_back(last_reference_i[port]);
+        reference_q[port].push_back(last_reference_q[port]);
+        envelope[port].push_back(last_envelope[port]);
+      end
+    end
+    code_i = adc_code(port, value_i);
+    code_q = adc_code(port, value_q);
   endfunction
 
   // Unquantized samples first to last, one "k I Q" line each
