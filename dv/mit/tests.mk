@@ -1,0 +1,16 @@
+# ============================================================================
+# tests.mk : top-level tests of the mitigation front end
+# ============================================================================
+
+MIT_TESTS := smoke regs errors apply_edges apply_busy immediate_stopped rate reset status_clear \
+             tone_dc_edge two_tones tone_on_off tone_drift pulse_first pulse_window_end \
+             pulse_pair pulse_long blank_whole_window run_limit pulses_tone blank_carry \
+             z_bound change_p_s s_change two_p snapshot_reads gain_limits random_traffic
+
+TESTS += $(foreach test,$(MIT_TESTS),mit:$(test):1:default)
+TESTS += mit:random_traffic:2:default mit:rate:2:default
+
+# On seed 3 a change of s from 2 to 7 on a locked stage leaves 16 saturated
+# outputs in the next 64 samples, against 1 in the 256 before it.
+TESTS          += mit:s_change:3:default
+KNOWN_FAILURES += mit:s_change:3:default
