@@ -83,15 +83,26 @@ package pa_mit_pkg;
   // --------------------------------------------------------------------------
   // Notch stages
   // --------------------------------------------------------------------------
-  // z is complex with Z_FRAC fraction bits as the host sees it.
-  localparam int Z_FRAC      = 16;
-  localparam int Z_W         = Z_FRAC + 2;
-  localparam int POLE_W      = 3;
-  localparam int MIN_POLE    = 2;
-  localparam int MAX_POLE    = 7;
-  localparam int STEP_W      = 4;
-  localparam int LOCK_W      = 16;
-  localparam int REMOVED_W   = 48;
+  // z is complex with Z_FRAC fraction bits as the host sees it, and carries
+  // Z_ACC_FRAC fraction bits inside the stage so that small steps add up.
+  localparam int Z_FRAC       = 16;
+  localparam int Z_W          = Z_FRAC + 2;
+  localparam int Z_ACC_FRAC   = 24;
+  localparam int Z_ACC_W      = Z_ACC_FRAC + 2;
+  localparam int ZH_W         = Z_FRAC + 1;
+  localparam int POLE_W       = 3;
+  localparam int MIN_POLE     = 2;
+  localparam int MAX_POLE     = 7;
+  localparam int STEP_W       = 4;
+  localparam int LOCK_W       = 16;
+  localparam int LOCK_SHIFT   = 7;
+  localparam int REMOVED_W    = 48;
+  localparam int F_W          = 24;
+  localparam int LEVEL_SHIFT  = 5;
+  localparam int LEVEL_W      = 29;
+  localparam int NORM_W       = 12;
+  localparam int NORM_FRAC    = 8;
+  localparam int MIN_EXPONENT = 6;
 
   typedef enum logic [1:0] {
     NOTCH_OFF     = 2'd0,
