@@ -395,12 +395,12 @@ step. The step of sample ``n`` is ``DZ[n]``, and it is added two samples later
 ``Z[n+3] = bound(Z[n+2] + DZ[n])``
 
 with ``bound`` as in section 4.4. This is the update
-``z[n+1] = z[n] + 2^-(m+e) y[n-2] conj(f[n-3])`` of the stage, in which ``2^e``
-is the power of ``f``.
+``z[n+1] = z[n] + 2^-(m+2e) y[n-2] conj(f[n-3])``, in which ``2^e`` follows
+the magnitude of ``f``, so ``2^2e`` stands for its power and no divide is
+needed.
 
 The level of ``f`` is a running mean of an envelope of ``F``. For a sample
-that is not blanked, with ``A = max(|F_r|, |F_i|) + floor(min(|F_r|, |F_i|) / 2)``
-of the new ``F[n]``,
+that is not blanked, with ``A = |F_r| + |F_i|`` of the new ``F[n]``,
 
 ``L' = L - floor(L / 32) + A``
 
@@ -423,7 +423,9 @@ before sample ``n`` and ``m`` = STEP, 0 to 15:
 
 ``DZ[n]`` is zero when sample ``n`` is blanked, when it carries an apply
 mark, and when FREEZE is set. With ``abs(f)^2`` close to ``2^2e``, the step is
-``2^-m y conj(f) / abs(f)^2``.
+``2^-m y conj(f) / abs(f)^2``. The loop responds through ``f`` as well as
+through ``2^-s q``, so a small STEP makes ``z`` jump about the tone instead of
+settling on it.
 
 4.4 Bound of z
 --------------
@@ -553,10 +555,14 @@ with lock_changed high in that cycle.
 
 A sample that entered the stage in cycles ``c - 2`` to ``c`` leaves it empty,
 as zero with its blank and empty flags set, its apply flag clear and its
-window flag kept. Every update that a sample which entered in cycle ``c`` or
-earlier would make after cycle ``c`` is dropped, except its contribution to
-REMOVED. The window copy of such a sample is still made in its cycle, from
-the values then held.
+window flag kept, and adds nothing to REMOVED. A sample that entered in cycle
+``c - 3`` or earlier has left the stage. Its updates of the state that would
+be visible in cycle ``c + 1`` or later are dropped, since the load's start
+values take their place, but its contribution to REMOVED is added as usual.
+The window copy of any of these samples is still made in its cycle
+``u + 7``, from the values that the stage holds in cycle ``u + 8`` (for a
+copy in cycle ``c`` or later, the start values, with ``Z`` as given
+above).
 
 4.9 Window figures
 ------------------
@@ -566,20 +572,23 @@ The stage keeps the window figures given in the following table.
 =========== ============= ===================================================
 Figure      Bits          Value copied as the window-marked sample passes
 =========== ============= ===================================================
-Z           2 x 18        ``ZH`` after the frame of the marked sample, each
-                          part sign-extended
-Z_MEAN      16            ``floor(M / 128)`` after that frame
-LOCKED      1             The lock state after that frame
-REMOVED     48 signed     Sum of ``abs(X)^2 - abs(Y)^2`` over the window
+Z           2 x 18        ``ZH`` that the stage holds in cycle ``u + 8``,
+                          after the frame of the marked sample, each part
+                          sign-extended
+Z_MEAN      16            ``floor(M / 128)`` held in cycle ``u + 8``
+LOCKED      1             The lock state held in cycle ``u + 8``
+REMOVED     48 signed     Power removed over the window, in ADC LSB^2
 =========== ============= ===================================================
 
-REMOVED adds ``(X_r - Y_r)(X_r + Y_r) + (X_i - Y_i)(X_i + Y_i)`` for every
-sample that is not empty, the marked sample included, with ``Y`` the filter
-output of section 4.2 whatever the mode, so MONITOR shows what the notch
-would remove. A blanked sample and a sample of a stage that does not run add
-zero. The sum is clamped to -(2^47 - 1) to 2^47 - 1 after every sample, and it
-restarts from zero after the marked sample. An empty marked sample adds
-nothing, but its copy is made.
+REMOVED adds ``D_r S_r + D_i S_i`` for every sample of a running stage that
+is neither empty nor blanked, the marked sample included, with
+``D = floor((X - Y + 8) / 16)`` and ``S = floor((X + Y + 8) / 16)`` for each
+part. ``Y`` is the filter output of section 4.2 whatever the mode, so MONITOR
+shows what the notch would remove. ``D`` and ``S`` are ``X - Y`` and
+``X + Y`` rounded to whole ADC steps, so REMOVED counts ADC LSB^2 and is close
+to the sum of ``abs(x)^2 - abs(y)^2``. The sum is clamped to -(2^47 - 1) to
+2^47 - 1 after every sample, and it restarts from zero after the marked
+sample. An empty marked sample adds nothing, but its copy is made.
 
 4.10 Timing
 -----------
