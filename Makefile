@@ -37,6 +37,8 @@ TRK_LIST       := rtl/pa_trk.f
 # unit testbenches.
 MIT_TOP        := pa_mit
 MIT_LIST       := rtl/pa_mit.f
+MIT_MACRO_LIST := rtl/pa_mit_macros_sim.f
+TRK_MACRO_LIST := $(MACRO_LIST)
 
 # ---- Builds ----
 BUILDS                 := default minimal
@@ -96,10 +98,11 @@ lint-verilator:
 	    $(wildcard $(LINT_WAIVERS)) \
 	    $(addprefix -G,$(PARAMETERS_$(build))) \
 	    -f $(RTL_LIST) -f $(MACRO_LIST);)
-	@echo "lint: verilator, $(TRK_TOP)"
-	@$(call require_files,$(TRK_LIST))
-	@$(VERILATOR) --lint-only -Wall --top-module $(TRK_TOP) \
-	  $(wildcard $(LINT_WAIVERS)) -f $(TRK_LIST) -f $(MACRO_LIST)
+	@$(foreach block,TRK MIT, \
+	  echo "lint: verilator, $($(block)_TOP)"; \
+	  $(call require_files,$($(block)_LIST)); \
+	  $(VERILATOR) --lint-only -Wall --top-module $($(block)_TOP) \
+	    $(wildcard $(LINT_WAIVERS)) -f $($(block)_LIST) -f $($(block)_MACRO_LIST);)
 
 lint-slang:
 	@$(call require_tools,$(SLANG))
@@ -110,10 +113,11 @@ lint-slang:
 	    $(addprefix -f ,$(wildcard $(SLANG_WAIVERS))) \
 	    $(foreach parameter,$(PARAMETERS_$(build)),-G $(parameter)) \
 	    -f $(RTL_LIST) -f $(MACRO_LIST);)
-	@echo "lint: slang, $(TRK_TOP)"
-	@$(call require_files,$(TRK_LIST))
-	@$(SLANG) --top $(TRK_TOP) $(SLANG_WARNINGS) \
-	  $(addprefix -f ,$(wildcard $(SLANG_WAIVERS))) -f $(TRK_LIST) -f $(MACRO_LIST)
+	@$(foreach block,TRK MIT, \
+	  echo "lint: slang, $($(block)_TOP)"; \
+	  $(call require_files,$($(block)_LIST)); \
+	  $(SLANG) --top $($(block)_TOP) $(SLANG_WARNINGS) \
+	    $(addprefix -f ,$(wildcard $(SLANG_WAIVERS))) -f $($(block)_LIST) -f $($(block)_MACRO_LIST);)
 
 # ---- Elaboration ----
 elab:
@@ -122,21 +126,23 @@ elab:
 	@$(foreach build,$(BUILDS), \
 	  echo "elab: $(build) build"; \
 	  $(call elab_command,$(TOP),$(RTL_LIST),$(MACRO_SOURCES),$(MACROS),$(PARAMETERS_$(build)));)
-	@echo "elab: $(TRK_TOP)"
-	@$(call require_files,$(TRK_LIST))
-	@$(call elab_command,$(TRK_TOP),$(TRK_LIST),$(MACRO_SOURCES),$(MACROS),)
+	@$(foreach block,TRK MIT, \
+	  echo "elab: $($(block)_TOP)"; \
+	  $(call require_files,$($(block)_LIST)); \
+	  $(call elab_command,$($(block)_TOP),$($(block)_LIST),$(MACRO_SOURCES),$(MACROS),);)
 
 # ---- Tests ----
 # A test is TESTBENCH:TEST:SEED:BUILD. The testbench "top" is dv/tb/tb.f with
 # module tb_top, and "trk" and "mit" are dv/trk/tb/tb.f and dv/mit/tb/tb.f
 # with modules tb_trk and tb_mit. A name trk_NAME or mit_NAME is
-# dv/trk/unit/NAME/tb.f or dv/mit/unit/NAME/tb.f and any other name
-# dv/unit/NAME/tb.f, each with module tb_<name>. The tracker and the
-# mitigation front end have one build each, named default.
+# dv/trk/unit/NAME/tb.f or dv/mit/unit/NAME/tb.f, except mit_system, which
+# is dv/mit/system/tb.f, and any other name dv/unit/NAME/tb.f, each with
+# module tb_<name>. The tracker and the mitigation front end have one build
+# each, named default.
 # Test lists add entries with TESTS += ... in the fragments below.
 TESTS ?=
 -include $(sort $(wildcard dv/tests.mk dv/unit/*/tests.mk dv/trk/tests.mk dv/trk/unit/*/tests.mk \
-                           dv/mit/tests.mk dv/mit/unit/*/tests.mk))
+                           dv/mit/tests.mk dv/mit/unit/*/tests.mk dv/mit/system/tests.mk))
 
 TEST_DIR     := $(BUILD_DIR)/test
 TEST_TIMEOUT ?= 3600
@@ -155,8 +161,9 @@ test_field = $(word $(2),$(subst :, ,$(1)))
 test_name  = $(subst :,.,$(1))
 tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f, \
                $(if $(filter trk mit,$(1)),dv/$(1)/tb/tb.f, \
+               $(if $(filter mit_system,$(1)),dv/mit/system/tb.f, \
                $(if $(filter trk_% mit_%,$(1)),dv/$(firstword $(subst _, ,$(1)))/unit/$(patsubst $(firstword $(subst _, ,$(1)))_%,%,$(1))/tb.f, \
-               dv/unit/$(1)/tb.f)))
+               dv/unit/$(1)/tb.f))))
 tb_params  = $(filter $(addsuffix =%,$(TB_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
 
 # A run passes when the simulator exits with 0 and the testbench printed its
@@ -175,15 +182,24 @@ $(foreach entry,$(TESTS),$(eval $(call test_rule,$(entry))))
 
 TEST_STATUS := $(foreach entry,$(TESTS),$(TEST_DIR)/$(call test_name,$(entry))/status)
 
+# A test in KNOWN_FAILURES fails for a reason that doc/known_issues.rst
+# gives. Its failure is reported and does not fail the target, and a pass is
+# reported too, so that the list can be brought up to date.
+KNOWN_FAILURES ?=
+KNOWN_STATUS := $(foreach entry,$(KNOWN_FAILURES),$(TEST_DIR)/$(call test_name,$(entry))/status)
+
 test: $(TEST_STATUS)
 	@$(call require_tools,$(SIM_TOOLS))
 	@test -n "$(strip $(TESTS))" || { echo "error: no tests are listed" >&2; exit 1; }
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for status in $(TEST_STATUS); do \
 	  if [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "failed: $$(dirname $$status)/sim.log"; fi; \
+	    case " $(KNOWN_STATUS) " in *" $$status "*) echo "known failure passes now: $$(dirname $$status)";; esac; \
+	  else case " $(KNOWN_STATUS) " in \
+	    *" $$status "*) known=$$((known + 1)); echo "known failure: $$(dirname $$status)/sim.log";; \
+	    *) failed=$$((failed + 1)); echo "failed: $$(dirname $$status)/sim.log";; esac; fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed, $$known known failures"; \
 	test $$failed -eq 0
 
 # ---- Detection and implementation-loss trials ----
@@ -192,18 +208,25 @@ test: $(TEST_STATUS)
 # ---- Synthesis ----
 SYNTH_DIR := $(BUILD_DIR)/synth
 
-synth: $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/area_split.rpt) $(SYNTH_DIR)/trk/area_split.rpt
-	@$(foreach build,$(BUILDS) trk, \
+synth: $(foreach build,$(BUILDS) trk mit,$(SYNTH_DIR)/$(build)/area_split.rpt)
+	@$(foreach build,$(BUILDS) trk mit, \
 	  echo "synth: $(build)"; \
 	  cat $(SYNTH_DIR)/$(build)/area_split.rpt $(SYNTH_DIR)/$(build)/results.rpt $(SYNTH_DIR)/$(build)/wns.rpt;)
 
-# The tracker has one build, synthesized from its own file list.
-$(SYNTH_DIR)/trk/area_split.rpt: FORCE
-	@$(call require_tools,$(SYNTH_TOOLS))
-	@$(call require_files,$(TRK_LIST) $(SDC_FILE) $(CELL_LIBS_WC) $(MACRO_LIBS))
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@$(call synth_command,$(TRK_TOP),$(TRK_LIST),,$(@D)) 2>&1 | tee $(@D)/synth.log
-	@$(call require_files,$@ $(call synth_netlist,$(@D),$(TRK_TOP)))
+# The tracker and the mitigation front end have one build each, synthesized
+# from their own file lists.
+# $(call block_synth_rule,BUILD,BLOCK)
+define block_synth_rule
+$(SYNTH_DIR)/$(1)/area_split.rpt: FORCE
+	@$$(call require_tools,$$(SYNTH_TOOLS))
+	@$$(call require_files,$$($(2)_LIST) $$(SDC_FILE) $$(CELL_LIBS_WC) $$(MACRO_LIBS))
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@$$(call synth_command,$$($(2)_TOP),$$($(2)_LIST),,$$(@D)) 2>&1 | tee $$(@D)/synth.log
+	@$$(call require_files,$$@ $$(call synth_netlist,$$(@D),$$($(2)_TOP)))
+endef
+
+$(eval $(call block_synth_rule,trk,TRK))
+$(eval $(call block_synth_rule,mit,MIT))
 
 $(SYNTH_DIR)/%/area_split.rpt: FORCE
 	@$(call require_tools,$(SYNTH_TOOLS))
