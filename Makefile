@@ -359,8 +359,19 @@ export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN COVERA
 # same pool. A run that waited on its model in this make would only start
 # once make had passed over the whole list of CI jobs. A test list leaves a
 # test out of coverage with COVERAGE_SKIP and gives the reason there.
+# A testbench named in COVERAGE_RUNS (dv/coverage.mk) is measured on the
+# runs listed there, and any other testbench on all of its runs.
+# COVERAGE_ALL=1 measures every run of the test lists, which is how the list
+# is checked.
+include dv/coverage.mk
+
 COVERAGE_DIR    := $(BUILD_DIR)/coverage
-COVERAGE_TESTS  := $(filter-out $(COVERAGE_SKIP),$(TESTS))
+COVERAGE_ALL    ?=
+COVERAGE_LISTED := $(sort $(foreach entry,$(COVERAGE_RUNS),$(call test_field,$(entry),1)))
+COVERAGE_STALE  := $(filter-out $(TESTS),$(COVERAGE_RUNS))
+COVERAGE_TESTS  := $(filter-out $(COVERAGE_SKIP),$(if $(COVERAGE_ALL),$(TESTS), \
+                     $(foreach entry,$(TESTS),$(if $(filter $(call test_field,$(entry),1),$(COVERAGE_LISTED)), \
+                       $(filter $(entry),$(COVERAGE_RUNS)),$(entry)))))
 COVERAGE_MODELS := $(sort $(foreach entry,$(COVERAGE_TESTS),$(call test_field,$(entry),1).$(call test_field,$(entry),4)))
 COVERAGE_MODEL  ?=
 
@@ -371,7 +382,7 @@ coverage_runs = $(foreach entry,$(filter $(basename $(1)):%:$(patsubst .%,%,$(su
 define coverage_rules
 $(COVERAGE_DIR)/$(1).$(2).status: FORCE
 	@$$(call require_files,scripts/coverage.sh)
-	@bash scripts/coverage.sh build $(1) $(2) $(call tb_params,$(1),$(2))
+	@bash scripts/coverage.sh build $(1) $(2) $(call tb_list,$(1)) $(call tb_params,$(1),$(2))
 	+@$$(MAKE) --no-print-directory coverage-runs COVERAGE_MODEL=$(1).$(2)
 endef
 
@@ -384,8 +395,10 @@ $(COVERAGE_DIR)/data/%.status: FORCE
 
 coverage-runs: $(call coverage_runs,$(COVERAGE_MODEL))
 
+# A listed run that no test list holds any more fails the target.
 coverage: $(foreach model,$(COVERAGE_MODELS),$(COVERAGE_DIR)/$(model).status)
 	@$(call require_files,scripts/$@.sh)
+	@test -z "$(strip $(COVERAGE_STALE))" || { echo "error: coverage runs not in the test lists: $(COVERAGE_STALE)" >&2; exit 1; }
 	@bash scripts/$@.sh report
 
 FORMAL_DIR := $(BUILD_DIR)/formal
@@ -458,6 +471,13 @@ print-tools:
 # Each listed test, one a line, with the parameters its testbench takes.
 print-tests:
 	@$(foreach entry,$(TESTS),echo $(entry) $(call tb_params,$(call test_field,$(entry),1),$(call test_field,$(entry),4));)
+
+# Each run that coverage measures, with its testbench's file list and
+# parameters.
+.PHONY: print-coverage-tests
+
+print-coverage-tests:
+	@$(foreach entry,$(COVERAGE_TESTS),echo $(entry) $(call tb_list,$(call test_field,$(entry),1)) $(call tb_params,$(call test_field,$(entry),1),$(call test_field,$(entry),4));)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -7,19 +7,22 @@ Pasilla code coverage
 
 Line and branch coverage of the RTL is measured with Verilator, which runs
 the same testbenches as the simulator. ``make coverage`` builds one model for
-each testbench and build of the test list, runs every listed test and merges
-the coverage data of the runs that passed with ``verilator_coverage``. The
-merged data is exported in lcov format (``verilator_coverage --write-info``),
-and lcov applies the exclusions and gives the line and branch figures. The
-target fails when a model does not build, a run fails, lcov stops on an error
-or a figure of either block misses its target.
+each testbench and build of the test lists, runs the coverage runs of
+section 7 and merges the coverage data of the runs that passed with
+``verilator_coverage``. The merged data is exported in lcov format
+(``verilator_coverage --write-info``), and lcov applies the exclusions and
+gives the line and branch figures. The target fails when a model does not
+build, a run fails, a listed coverage run is missing from the test lists, lcov
+stops on an error or a figure of a block misses its target.
 
-Both blocks are measured in one run, from the runs of both test lists, and
-are reported apart. Pasilla-TRK is measured on ``rtl/trk/`` and Pasilla-ACQ on
-the rest of ``rtl/``, which also holds the modules that the two blocks share
-(the RAM wrappers and the package). lcov's ``--extract`` and ``--remove``
-split the export, and ``--summary`` with ``--fail-under-lines`` and
-``--fail-under-branches`` judges each part.
+All blocks are measured in one run and are reported apart. The table of
+blocks at the top of ``scripts/coverage.sh`` gives each block other than
+Pasilla-ACQ its RTL folder and its dv folder. Pasilla-TRK is measured on
+``rtl/trk/`` and Pasilla-ACQ on the rest of ``rtl/``, which also holds the
+modules that the blocks share (the RAM wrappers and the package). lcov's
+``--extract`` and ``--remove`` split the export, and ``--summary`` with
+``--fail-under-lines`` and ``--fail-under-branches`` judges each part. A new
+block is measured apart once its row is added to that table.
 
 The targets are given in the following table. They hold for each block.
 
@@ -35,22 +38,43 @@ The models are built with the options in the following table, together with
 the ``-G`` parameters that the testbench takes from its build (default or
 minimal).
 
-=============================== ==============================================
-Option                          Purpose
-=============================== ==============================================
-``--binary --timing``           Testbench runs as written, with its own clock
-``--assert``                    Bound checkers and assertions are active
-``--coverage-line``             Line and branch points
-``--coverage-user``             Cover properties and covergroup bins
-``--x-initial unique``          Registers and memories start from random values
-``-Wno-fatal``                  Testbench width warnings do not stop the build
-=============================== ==============================================
+=================================== ==============================================
+Option                              Purpose
+=================================== ==============================================
+``--main --exe --timing``           Testbench runs as written, with its own clock
+``--assert``                        Bound checkers and assertions are active
+``--coverage-line``                 Line and branch points
+``--coverage-user``                 Cover properties and covergroup bins
+``--x-initial unique``              Registers and memories start from random values
+``-Wno-fatal``                      Testbench width warnings do not stop the build
+``dv/coverage.vlt``                 No line or branch points in ``dv/``
+``OPT_FAST=-O1``                    C++ optimization of the model
+``OPT_FAST=-O0``                    The same for ctrl_regs, fft, index_counter, mf
+                                    and trk_comb
+``OPT_GLOBAL=-O2``                  C++ optimization of Verilator's run-time library
+=================================== ==============================================
 
 Warnings are not fatal because the testbenches carry width warnings that
 Verilator stops on by default. The RTL itself is judged by ``make lint`` with
 ``-Wall``. Each run adds ``+verilator+rand+reset+2`` and the seed of its test,
 and a run passes when the model exits with 0 and prints the pass line of the
 test list. A failing run adds no coverage.
+
+The settings file ``dv/coverage.vlt`` turns off line coverage in the
+testbenches and checkers, whose points lcov leaves out anyway. Their cover
+properties and covergroup bins are still counted, which was checked on a small
+model with a checker and a covergroup in files under ``coverage_off``.
+Verilator 5.052 evaluates the concurrent assertions with or without
+``--assert``, and a model built with ``--no-assert`` counts no cover property,
+so the option stays. Each assertion and cover directive asks Verilator's
+run-time library whether it is enabled, twice in every cycle. At the
+library's default optimization of ``-Os`` these calls took 26 % of the
+instructions of a tracker run (``trk:saturation``, counted with callgrind),
+and at ``-O2`` 19 %, with 16 % fewer instructions in all. The library is
+compiled once, by the first model that is built, and the other models link
+the same objects. The five unit testbenches compiled at ``-O0`` run for a
+few seconds in all, so their builds, about half as long at ``-O0``, outweigh
+runs about five times slower.
 
 1.1 Lines and branches
 ----------------------
@@ -123,8 +147,8 @@ The acquisition engine's cover points are the ``cover property`` statements
 of the bound checkers in ``dv/sva/`` and the bins of the covergroups of
 ``dv/tb/pa_tb_coverage.svh`` (Pasilla-ACQ test plan, section 2.1). The
 tracker's are those of ``dv/trk/sva/`` and ``dv/trk/tb/pa_trk_tb_coverage.svh``
-(Pasilla-TRK test plan, section 3.1), and they are counted apart, by the
-folder of their source. Their counts are read from the merged coverage data,
+(Pasilla-TRK test plan, section 3.1). Each block's points are counted apart,
+by the dv folder of their source that the table of blocks gives. Their counts are read from the merged coverage data,
 as the points of type ``user`` and ``covergroup`` (``verilator_coverage
 --filter-type``), because a covergroup's ``get_coverage()`` returns 0 in
 Verilator. A checker that is bound in several instances gives one point for
@@ -173,8 +197,9 @@ coverage data.
 5 Pasilla-ACQ results
 =====================
 
-The figures below were measured by ``make coverage`` on the full test list.
-The acquisition engine's runs are the 47 runs of its unit testbenches (code,
+The figures below were measured on every run of the test list, and the
+coverage runs of section 7 give the same figures. The acquisition engine's
+runs are the 47 runs of its unit testbenches (code,
 ctrl_regs, fft, frontend, index_counter, mf, peak and seq) and the 84
 top-level runs of 28 tests in both builds, and all 131 passed. The shared
 modules are also measured in the tracker's runs. The totals reported by lcov
@@ -210,8 +235,9 @@ missed points in the sources.
 6 Pasilla-TRK results
 =====================
 
-The tracker's figures below were measured in the same run, on its 71 runs:
-the 31 runs of its unit testbenches (trk_lane and trk_comb) and 40 top-level
+The tracker's figures below were measured in the same run, on its 71 runs,
+and the coverage runs of section 7 give the same figures. They are the 31
+runs of its unit testbenches (trk_lane and trk_comb) and 40 top-level
 runs of 26 tests. The test list holds two more top-level tests, which
 ``COVERAGE_SKIP`` in ``dv/trk/tests.mk`` leaves out. All 71 runs passed. The
 totals reported by lcov for ``rtl/trk/``, after the exclusions of section 2,
@@ -243,27 +269,96 @@ in the coverage model, each more than a CI run may take. An earlier run of
 the whole list with both of them gave the same line and branch totals, so
 they reach nothing that the other runs miss. Both run in ``make test``.
 
-7 Run time
+7 Coverage runs
+===============
+
+A unit testbench is measured on all of its runs, and the top-level
+testbenches on the runs that ``COVERAGE_RUNS`` in ``dv/coverage.mk`` lists.
+A testbench that has no entry there is measured on all of its runs, so a new
+testbench joins the measurement whole. Every test and seed of the test lists
+still runs in ``make test``, in the simulator, with its assertions. The list
+was drawn from the coverage data of a run of every test and seed, 202 runs in
+all. It holds every unit run and the fewest top-level runs, by CPU time, that
+hit every line, branch and cover point that the 202 runs hit, counted per
+instance as the export counts them. The runs it leaves out therefore add no
+line, branch or cover point, and their data merged with lcov gives the
+figures of sections 5 and 6. ``make coverage COVERAGE_ALL=1`` measures every
+run again, for a check of the list after a change of the RTL, the testbenches
+or the test lists. The target fails when a listed run is no longer in a test
+list.
+
+The listed top-level runs are given in the following table.
+
+============================ ======================================================
+Testbench and build          Tests (seed)
+============================ ======================================================
+top, default build           abort_burst (1), blanking (2), boc_saturation (1),
+                             ca_then_boc (2), code_wrap (2), collisions (1),
+                             errors (1), grid_steps (1), host_backpressure (2),
+                             overrun_short (1), presum_ca (1), sideband (2),
+                             smoke_regs (2), sparse_peaks (1), strong_signal (2)
+top, minimal build           back_to_back_jobs (3), ca_then_boc (3), code_wrap (3),
+                             collisions (3), doppler_edges (3), errors (3),
+                             smoke_regs (3)
+trk                          commit_gaps (1), fetch_burst (1), fifo_full (2),
+                             late_tap_start (2), long_commit (1),
+                             random_traffic (3), regs (2), reset (1),
+                             saturation (1), signal_l5 (1), stamps (1),
+                             start_edges (1)
+============================ ======================================================
+
+A single seed of each test and build, 130 runs, would have missed three
+points that the 202 runs hit. The channel memory's cover
+``c_commit_first_gap_cycle`` is hit only by seeds 2 and 3 of random_traffic,
+an ``else`` arm of ``pa_ctrl_regs.sv`` (line 526) only by ctrl_regs seed 3,
+and a ``?:`` arm of ``pa_nc.sv`` (line 207) in the default build of the top
+level only by runs of seed 2, whose random start state reaches it.
+
+The figures of both measurements, from the same coverage data, are given in
+the following table. Both have the same hit points, line by line and branch
+by branch.
+
+========================= ====================== ======================
+Measure                   Every run (202)        Coverage runs (112)
+========================= ====================== ======================
+Pasilla-ACQ lines         1,871 / 1,871          1,871 / 1,871
+Pasilla-ACQ branches      6,098 / 6,156          6,098 / 6,156
+Pasilla-ACQ cover points  74 / 74                74 / 74
+Pasilla-TRK lines         1,346 / 1,346          1,346 / 1,346
+Pasilla-TRK branches      2,407 / 2,407          2,407 / 2,407
+Pasilla-TRK cover points  94 / 94                94 / 94
+CPU time of the runs      5,201 s                1,132 s
+========================= ====================== ======================
+
+The CPU times of this table are those of the previous models (``-Os``, line
+coverage of the testbenches on), as recorded by the run of every test and
+seed.
+
+8 Run time
 ==========
 
 Each build and run leaves its CPU seconds (user and system) in its status
 line, and ``make coverage`` sums them by block into
 ``build/coverage/cpu_time``. The figures of the measured run, made with
-``make -j3 coverage`` on a machine shared with other work, are given in the
-following table.
+``make -j3 coverage`` held to three cores of a machine shared with other
+work, are given in the following table. The run passed with the figures of
+section 7 and took 29 minutes.
 
 =============================== ========== ===========================================
 Step                            CPU        Longest item
 =============================== ========== ===========================================
-Acquisition engine, 13 builds   1,676 s    top, default build, 297 s
-Acquisition engine, 131 runs    2,668 s    top, tiered_e1, 235 s
-Tracker, 3 builds               729 s      trk, 427 s
-Tracker, 71 runs                3,892 s    signal_e1, 493 s
-Total                           8,965 s
+Acquisition engine, 13 builds   1,084 s    top, default build, 307 s
+Acquisition engine, 69 runs     468 s      top, ca_then_boc (2), 52 s
+Tracker, 3 builds               512 s      trk, 325 s
+Tracker, 43 runs                594 s      trk, signal_l5 (1), 150 s
+Total                           2,658 s
 =============================== ========== ===========================================
 
-The tracker's top-level model runs about 7,000 cycles a second, and its
-build is the longest single build, so ``make ci`` starts it first. The whole
-target was not timed in one piece for this run, which was stopped once and
-completed with its remaining 26 runs. The earlier run with long_interval and
-acc_saturation took 5,141 s of wall time at ``-j3``, with 12,959 s of CPU.
+Before the coverage runs and the model options of section 1, a clean-clone
+run of ``make ci`` spent 2,142 s on the same 16 builds and 5,201 s on 202
+runs, by the same records. The six models of the five unoptimized
+testbenches took 287 s to build against 780 s before. The two top-level
+models of Pasilla-ACQ and the model of trk took 907 s against 856 s, a
+difference that the load of the shared machine can explain, so no gain of
+``-O1`` over ``-Os`` in their builds is shown. A tracker run at ``-O1`` ran
+as many instructions as at ``-Os`` (callgrind, ``trk:saturation``).
