@@ -19,13 +19,21 @@ PNR_TOOLS   := $(SYNTHESIS) $(ROUTER) $(EQUIVALENCE)
 # $(call sim_command,FILE_LIST,TOP,TEST,SEED,PARAMETERS,DUT)
 # A DUT module name starts that module's registers and memories from random
 # values drawn from the seed. STOP_AT_FIRST_ERROR ends a run at its first
-# $error or failed assertion, which the mutant runs use.
+# $error or failed assertion, which the mutant runs use. Every run takes one
+# thread, because make runs many at once and the simulator's default of
+# several threads took about a third more CPU time for the same run on eight
+# cores (trk smoke, 35 to 37 s against 26 to 27 s).
 STOP_AT_FIRST_ERROR ?=
 
-sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) +SEED=$(4) \
+sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) +SEED=$(4) --threads 1 \
               $(addprefix -G,$(5)) \
               $(if $(6),--two-state=random:$(4) --two-state-module $(6)) \
               $(if $(STOP_AT_FIRST_ERROR),--stop-after-errors 1)
+
+# The target trials measure figures and leave out the assertions, which every
+# test runs on the same RTL. A detection trial of the acquisition engine then
+# took 20.7 s instead of 33.0 s, with the same output files.
+NO_ASSERTIONS := --no-assert
 
 # $(call gl_sim_command,FILE_LIST,NETLIST,CELL_MODELS,TOP,TEST,SEED,PARAMETERS)
 # A synthesized netlist runs in four states from unknown values, with the
