@@ -94,10 +94,44 @@ BLOCKS = {
                         (r"stop", "trk:stop_start:1:default")],
         },
     },
+
+    # The blanker and the notch stage have unit testbenches. The requantizer
+    # and the control unit are tested at the top level, where random_traffic
+    # is the broad test and regs the broad test of the register file.
+    "mit": {
+        "rtl": "rtl/mit",
+        "units": ["blank", "notch", "requant", "ctrl"],
+        "table": Path("dv/mit/mutants/mutants.tsv"),
+        "source": "pasilla-mit",
+        "prefix": "X",
+        "group_of_file": [
+            (r"^rtl/mit/blank/", "blank"),
+            (r"^rtl/mit/notch/", "notch"),
+            (r"^rtl/mit/requant/pa_mit_requant", "requant"),
+            (r"^rtl/mit/ctrl/pa_mit_ctrl_(input|window|port|irq)?\.?sv$", "ctrl"),
+            (r"^rtl/mit/ctrl/pa_mit_ctrl\.sv$", "ctrl"),
+        ],
+        "default_test": {
+            "blank":   "mit_blank:random:6:default",
+            "notch":   "mit_notch:random:8:default",
+            "requant": "mit:random_traffic:2:default",
+            "ctrl":    "mit:regs:1:default",
+        },
+        "directed_test": {
+            "blank":   [(r"run|escape|long", "mit_blank:run_limit:3:default")],
+            "notch":   [(r"bound|delta|scale", "mit_notch:bound:2:default"),
+                        (r"pole|rescale", "mit_notch:pole:4:default"),
+                        (r"lock", "mit_notch:lock:1:default")],
+            "requant": [(r"gain|loop|period|target", "mit:gain_limits:1:default")],
+            "ctrl":    [(r"\brate|recent", "mit:rate:1:default"),
+                        (r"apply|busy|immediate|pending|stag", "mit:apply_edges:1:default"),
+                        (r"window|seq|snapshot", "mit:snapshot_reads:1:default")],
+        },
+    },
 }
 
 # Every line of a control folder is control logic.
-CONTROL_FOLDERS = ("rtl/ctrl/", "rtl/trk/ctrl/")
+CONTROL_FOLDERS = ("rtl/ctrl/", "rtl/trk/ctrl/", "rtl/mit/ctrl/")
 
 # ---- Operators ----
 # Tried in this order on the code part of a line; the first that applies is

@@ -11,8 +11,8 @@ fail() {
 }
 
 # ---- Block and step ----
-# acq runs every row of its table. trk runs the rows of the units listed in
-# its units.txt and reports the others as not run. The steps are run ID (one
+# acq runs every row of its table. trk and mit run the rows of the units
+# listed in their units.txt and report the others as not run. The steps are run ID (one
 # row, which make runs as a job of its own) and report. With no step every
 # row runs, one after another, and the report follows.
 BLOCK=${1:-acq}
@@ -28,8 +28,13 @@ case $BLOCK in
     UNITS_FILE=$FOLDER/units.txt
     OUT=$OUT/trk
     ;;
+  mit)
+    TOP=${TOP:-pa_mit} RTL_LIST=${RTL_LIST:-rtl/pa_mit.f} FOLDER=dv/mit/mutants PREFIX=X
+    UNITS_FILE=$FOLDER/units.txt
+    OUT=$OUT/mit
+    ;;
   *)
-    fail "unknown block $BLOCK (acq or trk)"
+    fail "unknown block $BLOCK (acq, trk or mit)"
     ;;
 esac
 
