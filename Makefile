@@ -420,7 +420,10 @@ MUTANT_OUT_acq   := $(MUTANT_DIR)
 MUTANT_OUT_trk   := $(MUTANT_DIR)/trk
 MUTANT_TABLE_acq := dv/mutants/mutants.tsv
 MUTANT_TABLE_trk := dv/trk/mutants/mutants.tsv
+MUTANT_OUT_mit   := $(MUTANT_DIR)/mit
+MUTANT_TABLE_mit := dv/mit/mutants/mutants.tsv
 MUTANT_ENV_trk   := TOP=$(TRK_TOP) RTL_LIST=$(TRK_LIST)
+MUTANT_ENV_mit   := TOP=$(MIT_TOP) RTL_LIST=$(MIT_LIST) MACRO_LIST=$(MIT_MACRO_LIST)
 MUTANT_RESULTS   :=
 
 mutant_ids = $(shell awk -F'\t' 'NR > 1 { print $$1 }' $(MUTANT_TABLE_$(1)))
@@ -434,13 +437,14 @@ $(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result): FORCE
 MUTANT_RESULTS += $(foreach id,$(call mutant_ids,$(1)),$(MUTANT_OUT_$(1))/$(id).result)
 endef
 
-$(foreach block,acq trk,$(eval $(call mutant_rules,$(block))))
+$(foreach block,acq trk mit,$(eval $(call mutant_rules,$(block))))
 
-# Both blocks report before the target fails.
+# Every block reports before the target fails.
 mutants: $(MUTANT_RESULTS)
 	@status=0; \
 	bash scripts/$@.sh acq report || status=1; \
 	$(MUTANT_ENV_trk) bash scripts/$@.sh trk report || status=1; \
+	$(MUTANT_ENV_mit) bash scripts/$@.sh mit report || status=1; \
 	exit $$status
 
 # ---- Continuous integration ----
