@@ -279,7 +279,6 @@ module pa_mit_blank
   // --------------------------------------------------------------------------
   logic    [DELAY_DEPTH-1:0] pre_mask;
   logic    [     GROUPS-1:0] pre_groups_7;
-  sample_t                   entry_6;
   sample_t                   entry_7;
   logic                      apply_6;
   logic                      apply_7;
@@ -296,12 +295,11 @@ module pa_mit_blank
     end
   end
 
+  // The leaving sample is taken in stage 5 and held to stage 7. The next
+  // sample reaches stage 5 at least three cycles after that.
   always_ff @(posedge clk) begin
     if (valid_pipe[5]) begin
-      entry_6 <= leaving.sample;
-    end
-    if (valid_pipe[6]) begin
-      entry_7 <= entry_6;
+      entry_7 <= leaving.sample;
     end
   end
 
@@ -386,35 +384,52 @@ module pa_mit_blank
   // A sample adds to the figures in stage 3 and the copy is made in stage 7,
   // so that the snapshot changes with the output side's timing. The next
   // sample adds in its stage 3, after the copy.
-  logic [FIG_COUNT_W-1:0] over_count;
-  logic [FIG_COUNT_W-1:0] full_scale_count;
-  logic [FIG_POWER_W-1:0] power_sum;
-  logic [FIG_COUNT_W-1:0] over_snapshot;
-  logic [FIG_COUNT_W-1:0] full_scale_snapshot;
-  logic [FIG_POWER_W-1:0] power_snapshot;
-  logic                   count_in;
+  localparam int POWER_LOW_W = FIG_POWER_W / 2;
+  localparam int POWER_HIGH_W = FIG_POWER_W - POWER_LOW_W;
 
-  assign count_in = flag_valid && enable_in_pipe[3];
+  logic [ FIG_COUNT_W-1:0] over_count;
+  logic [ FIG_COUNT_W-1:0] full_scale_count;
+  logic [ POWER_LOW_W-1:0] power_low;
+  logic [POWER_HIGH_W-1:0] power_high;
+  logic                    power_carry;
+  logic [   POWER_LOW_W:0] power_low_next;
+  logic [ FIG_COUNT_W-1:0] over_snapshot;
+  logic [ FIG_COUNT_W-1:0] full_scale_snapshot;
+  logic [ FIG_POWER_W-1:0] power_snapshot;
+  logic                    count_in;
 
+  assign count_in       = flag_valid && enable_in_pipe[3];
+  assign power_low_next = (POWER_LOW_W + 1)'(power_low) + (POWER_LOW_W + 1)'(power);
+
+  // The carry of the low half reaches the high half in stage 4, long before
+  // the copy, so that neither half needs a carry chain of the full width.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       over_count          <= '0;
       full_scale_count    <= '0;
-      power_sum           <= '0;
+      power_low           <= '0;
+      power_high          <= '0;
+      power_carry         <= 1'b0;
       over_snapshot       <= '0;
       full_scale_snapshot <= '0;
       power_snapshot      <= '0;
     end else if (window_in_pipe[7]) begin
       over_snapshot       <= over_count;
       full_scale_snapshot <= full_scale_count;
-      power_snapshot      <= power_sum;
+      power_snapshot      <= {power_high, power_low};
       over_count          <= '0;
       full_scale_count    <= '0;
-      power_sum           <= '0;
-    end else if (count_in) begin
-      over_count       <= over_count + FIG_COUNT_W'(over);
-      full_scale_count <= full_scale_count + FIG_COUNT_W'(full_scale);
-      power_sum        <= power_sum + FIG_POWER_W'(power);
+      power_low           <= '0;
+      power_high          <= '0;
+      power_carry         <= 1'b0;
+    end else begin
+      if (count_in) begin
+        over_count       <= over_count + FIG_COUNT_W'(over);
+        full_scale_count <= full_scale_count + FIG_COUNT_W'(full_scale);
+        power_low        <= power_low_next[POWER_LOW_W-1:0];
+      end
+      power_carry <= count_in && power_low_next[POWER_LOW_W];
+      power_high  <= power_high + POWER_HIGH_W'(power_carry);
     end
   end
 

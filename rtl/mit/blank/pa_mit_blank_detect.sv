@@ -94,16 +94,20 @@ module pa_mit_blank_detect
   assign full_scale_1 = i_1 == ADC_W'(ADC_MIN) || i_1 == ADC_W'(ADC_MAX)
                      || q_1 == ADC_W'(ADC_MIN) || q_1 == ADC_W'(ADC_MAX);
 
+  // The sample stays in stage 1 until the next strobe, so the power and the
+  // full-scale flag are formed from it where the figures take them, in
+  // stage 3, and need no registers of their own.
+  assign power = unsigned'(square_i_1) + unsigned'(square_q_1);
+  assign full_scale = full_scale_1;
+
   // --------------------------------------------------------------------------
   // Stage 2 registers
   // --------------------------------------------------------------------------
-  logic                  valid_2;
-  logic [     ENV_W-1:0] envelope_2;
-  logic [ PRODUCT_W-1:0] product_2;
-  logic [POWER_IN_W-1:0] power_2;
-  logic                  full_scale_2;
-  logic                  in_hold_2;
-  logic                  at_limit_2;
+  logic                 valid_2;
+  logic [    ENV_W-1:0] envelope_2;
+  logic [PRODUCT_W-1:0] product_2;
+  logic                 in_hold_2;
+  logic                 at_limit_2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,12 +119,10 @@ module pa_mit_blank_detect
 
   always_ff @(posedge clk) begin
     if (valid_1) begin
-      envelope_2   <= envelope_1;
-      product_2    <= product_1;
-      power_2      <= unsigned'(square_i_1) + unsigned'(square_q_1);
-      full_scale_2 <= full_scale_1;
-      in_hold_2    <= (gap <= GAP_W'(hold));
-      at_limit_2   <= (run_limit != '0) && ({1'b0, run} + 1'b1 >= {1'b0, run_limit});
+      envelope_2 <= envelope_1;
+      product_2  <= product_1;
+      in_hold_2  <= (gap <= GAP_W'(hold));
+      at_limit_2 <= (run_limit != '0) && ({1'b0, run} + 1'b1 >= {1'b0, run_limit});
     end
   end
 
@@ -215,10 +217,8 @@ module pa_mit_blank_detect
 
   always_ff @(posedge clk) begin
     if (valid_2) begin
-      delta_3    <= delta_2;
-      over       <= enable && over_2;
-      full_scale <= full_scale_2;
-      power      <= power_2;
+      delta_3 <= delta_2;
+      over    <= enable && over_2;
     end
   end
 

@@ -416,9 +416,10 @@ module pa_mit_notch
     return OPERAND_B_W'(value >>> HALF_W);
   endfunction
 
-  // The other uses have a registered one-hot select of their own for each
-  // multiplier, set a cycle ahead, so that no decode and no wide fanout delay
-  // the operands. The square of a candidate or a load wins over them.
+  // The squares of a candidate or a load take the bound's go_square and win
+  // over the other three uses. Those have a registered one-hot select for
+  // each multiplier, set a cycle ahead, so that no decode and no wide fanout
+  // delay the operands.
   localparam int USES = 3;
   localparam int USE_PREDICT_RE = 0;
   localparam int USE_PREDICT_IM = 1;
@@ -649,8 +650,6 @@ module pa_mit_notch
       .y_im    (y_im),
       .take_re (valid_at[FIRST]),
       .take_im (valid_at[FIRST+1]),
-      .keep_re (valid_at[FIRST+2]),
-      .add     (valid_at[LAST-1]),
       .counted (counted_at[LAST]),
       .copy    (valid_at[LAST] && window_at[LAST]),
       .snapshot(removed_snapshot)

@@ -133,33 +133,11 @@ module pa_mit_notch_bound
   // --------------------------------------------------------------------------
   logic [SQUARE_W-1:0] square;
   logic                over;
-  logic [ DELTA_W-1:0] delta;
   logic [  LOCK_W-1:0] mean_input;
+  logic [ SHIFT_W-1:0] shift;
 
-  always_comb begin
-    square = $unsigned(SQUARE_W'(square_re_low) + SQUARE_W'(square_im_low)
-                       + (SQUARE_W'(square_re_high) <<< HALF_W)
-                       + (SQUARE_W'(square_im_high) <<< HALF_W));
-  end
-
-  always_ff @(posedge clk) begin
-    if (go_sum) begin
-      over       <= square > BOUND;
-      delta      <= DELTA_W'(square - BOUND);
-      mean_input <= (square > BOUND) ? MEAN_FULL : square[2*Z_FRAC-1:Z_FRAC];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Radial scale-back
-  // --------------------------------------------------------------------------
-  // Each part is multiplied by 1 - 2^-k with 2^-k >= delta and rounded toward
-  // zero, which keeps |z|^2 within the bound. k is at least 1, so a far
-  // candidate is halved and keeps its angle instead of collapsing to zero.
-  logic [SHIFT_W-1:0] shift;
-  logic signed [ZH_W-1:0] scaled_re;
-  logic signed [ZH_W-1:0] scaled_im;
-
+  // The leading zeros of delta give the shift of the scale-back, which is
+  // stored in place of delta.
   function automatic logic [SHIFT_W-1:0] leading_zeros(input logic [DELTA_W-1:0] value);
     logic [SHIFT_W-1:0] count;
     count = SHIFT_W'(DELTA_W - 1);
@@ -170,6 +148,33 @@ module pa_mit_notch_bound
     end
     return count;
   endfunction
+
+  function automatic logic [SHIFT_W-1:0] scale_shift(input logic [DELTA_W-1:0] value);
+    return leading_zeros(value) == '0 ? SHIFT_W'(1) : leading_zeros(value);
+  endfunction
+
+  always_comb begin
+    square = $unsigned(SQUARE_W'(square_re_low) + SQUARE_W'(square_im_low)
+                       + (SQUARE_W'(square_re_high) <<< HALF_W)
+                       + (SQUARE_W'(square_im_high) <<< HALF_W));
+  end
+
+  always_ff @(posedge clk) begin
+    if (go_sum) begin
+      over       <= square > BOUND;
+      shift      <= scale_shift(DELTA_W'(square - BOUND));
+      mean_input <= (square > BOUND) ? MEAN_FULL : square[2*Z_FRAC-1:Z_FRAC];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Radial scale-back
+  // --------------------------------------------------------------------------
+  // Each part is multiplied by 1 - 2^-k with 2^-k >= delta and rounded toward
+  // zero, which keeps |z|^2 within the bound. k is at least 1, so a far
+  // candidate is halved and keeps its angle instead of collapsing to zero.
+  logic signed [ZH_W-1:0] scaled_re;
+  logic signed [ZH_W-1:0] scaled_im;
 
   function automatic logic signed [ZH_W-1:0] scale_part(input logic signed [ZH_W-1:0] part,
                                                         input logic [SHIFT_W-1:0] amount);
@@ -182,7 +187,6 @@ module pa_mit_notch_bound
     return part - floor_part - signed'(ZH_W'(round_up));
   endfunction
 
-  assign shift     = leading_zeros(delta) == '0 ? SHIFT_W'(1) : leading_zeros(delta);
   assign scaled_re = scale_part(candidate_re, shift);
   assign scaled_im = scale_part(candidate_im, shift);
 

@@ -13,8 +13,6 @@ module pa_mit_notch_removed
     input  logic signed [ STREAM_W-1:0] y_im,
     input  logic                        take_re,
     input  logic                        take_im,
-    input  logic                        keep_re,
-    input  logic                        add,
     input  logic                        counted,
     input  logic                        copy,
     output logic signed [REMOVED_W-1:0] snapshot
@@ -24,7 +22,6 @@ module pa_mit_notch_removed
   localparam int PART_W = WIDE_W - STREAM_FRAC;
   localparam int PRODUCT_W = 2 * PART_W;
   localparam int SUM_W = REMOVED_W + 1;
-  localparam int CONTRIBUTION_W = PRODUCT_W + 1;
 
   localparam logic signed [WIDE_W-1:0] HALF_LSB = WIDE_W'(1) <<< (STREAM_FRAC - 1);
   localparam logic signed [SUM_W-1:0] REMOVED_MAX = (SUM_W'(1) <<< (REMOVED_W - 1)) - 1;
@@ -34,11 +31,14 @@ module pa_mit_notch_removed
   // --------------------------------------------------------------------------
   // X - Y and X + Y are rounded to whole ADC steps and registered, the real
   // parts in u + 3 and the imaginary parts in u + 4, so that one small
-  // multiplier forms both products.
+  // multiplier forms both products. The multiplier adds its own last product
+  // except in u + 4, so it holds the real product from u + 5, the sum of both
+  // from u + 6 and, with zero operands, keeps that sum until the next sample.
+  // Each part of D and S is within 4,096, so the sum fits the product.
   logic signed [   PART_W-1:0] difference;
   logic signed [   PART_W-1:0] total;
+  logic signed [PRODUCT_W-1:0] addend;
   logic signed [PRODUCT_W-1:0] product;
-  logic signed [CONTRIBUTION_W-1:0] contribution;
 
   function automatic logic signed [PART_W-1:0] whole_steps(input logic signed [WIDE_W-1:0] value);
     return PART_W'((value + HALF_LSB) >>> STREAM_FRAC);
@@ -51,8 +51,13 @@ module pa_mit_notch_removed
     end else if (take_im) begin
       difference <= whole_steps(WIDE_W'(x_im) - WIDE_W'(y_im));
       total      <= whole_steps(WIDE_W'(x_im) + WIDE_W'(y_im));
+    end else begin
+      difference <= '0;
+      total      <= '0;
     end
   end
+
+  assign addend = take_im ? PRODUCT_W'(0) : product;
 
   pa_mit_notch_mult #(
       .A_W(PART_W),
@@ -61,17 +66,9 @@ module pa_mit_notch_removed
       .clk    (clk),
       .a      (difference),
       .b      (total),
-      .addend ('0),
+      .addend (addend),
       .product(product)
   );
-
-  always_ff @(posedge clk) begin
-    if (keep_re) begin
-      contribution <= CONTRIBUTION_W'(product);
-    end else if (add) begin
-      contribution <= contribution + CONTRIBUTION_W'(product);
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Window sum
@@ -81,7 +78,7 @@ module pa_mit_notch_removed
   logic signed [REMOVED_W-1:0] sum;
 
   always_comb begin
-    sum_wide = SUM_W'(sum) + SUM_W'(contribution);
+    sum_wide = SUM_W'(sum) + SUM_W'(product);
     if (!counted) begin
       sum_next = sum;
     end else if (sum_wide > REMOVED_MAX) begin

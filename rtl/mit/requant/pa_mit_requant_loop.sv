@@ -79,8 +79,6 @@ module pa_mit_requant_loop
   // --------------------------------------------------------------------------
   // Mean, error and step
   // --------------------------------------------------------------------------
-  logic                         total_valid;
-  logic        [     SUM_W-1:0] total;
   logic                         mean_valid;
   logic        [ MEAN_BITS-1:0] mean;
   logic                         error_valid;
@@ -93,22 +91,17 @@ module pa_mit_requant_loop
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_valid <= 1'b0;
       mean_valid  <= 1'b0;
       error_valid <= 1'b0;
     end else begin
-      total_valid <= period_end && !clear;
-      mean_valid  <= total_valid && !clear;
+      mean_valid  <= period_end && !clear;
       error_valid <= mean_valid && !clear;
     end
   end
 
   always_ff @(posedge clk) begin
     if (period_end) begin
-      total <= sum_next;
-    end
-    if (total_valid) begin
-      mean <= MEAN_BITS'(total >> period);
+      mean <= MEAN_BITS'(sum_next >> period);
     end
     if (mean_valid) begin
       error <= log_of(MEAN_BITS'(target)) - log_of(mean);
@@ -126,7 +119,7 @@ module pa_mit_requant_loop
   // An update comes into force with the second sample to arrive after the
   // sample that ended its period. Slot 0 serves the next arrival and slot 1
   // the one after, and every arrival moves slot 1 into slot 0. The step is
-  // ready at the latest eight cycles after the period's last sample arrived,
+  // ready at the latest seven cycles after the period's last sample arrived,
   // before that second arrival.
   logic        [           1:0] reserved;
   logic        [           1:0] ready;
