@@ -1,5 +1,5 @@
 # ============================================================================
-# pa_top.sdc : clock and port timing of both blocks and their units
+# pa_top.sdc : clock and port timing of the blocks and their units
 # ============================================================================
 
 # ---- Clock ----
@@ -45,6 +45,14 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # block takes the figures of its unit with the deepest tree, the channel
 # memory in pa_trk. pa_top keeps the figures that pa_fft had before its
 # layouts set them lower, deeper than those of any of its units.
+#
+# pa_mit has not been laid out, so its figures are an estimate. In the units
+# laid out without large macros (pa_trk_ctrl, pa_frontend, pa_trk_lane,
+# pa_peak and pa_ctrl, 1,100 to 4,300 registers in synthesis) the figures
+# grow by about 10 ps at the fast corner and 18 ps at the slow one for each
+# doubling of the register count. pa_mit synthesizes to about 12,300
+# registers, 1.5 doublings above pa_ctrl, so it takes the figures of pa_ctrl
+# plus 15 ps and 30 ps.
 set insertion_delays {
   pa_frontend_unit     { 70 135}
   pa_code_unit         { 95 180}
@@ -62,6 +70,7 @@ set insertion_delays {
   pa_trk_record_unit   { 55 100}
   pa_trk_ctrl_unit     { 65 130}
   pa_trk               {135 265}
+  pa_mit               {100 195}
 }
 set insertion_spread 20.0
 
@@ -124,8 +133,8 @@ proc boundary {allowance patterns} {
 set registered 300.0
 
 # The two blocks name their unit ports apart, so each takes only its own
-# boundaries.
-if {![string match pa_trk* $design]} {
+# boundaries. pa_mit is synthesized whole and has no unit boundaries.
+if {![string match pa_trk* $design] && ![string match pa_mit* $design]} {
 
   # ==========================================================================
   # pa_top units
@@ -168,7 +177,7 @@ if {![string match pa_trk* $design]} {
   # wire back to the FIFO read pointer.
   boundary 1300.0 {results_pop}
 
-} else {
+} elseif {[string match pa_trk* $design]} {
 
   # ==========================================================================
   # pa_trk units
@@ -238,10 +247,10 @@ if {![string match pa_trk* $design]} {
 
 # ---- Block ports ----
 # The ADC, APB and interrupt ports of pa_top and pa_trk, which the input and
-# control units carry on their own wrappers, meet logic of the surrounding
-# chip, which gets 30 % of the period on each side. Its flops are assumed to have no hold
-# margin of their own.
-set block_ports {adc* psel penable pwrite paddr* pwdata* pstrb* pprot* apb_p* pready prdata* pslverr irq}
+# control units carry on their own wrappers, and the sample outputs of pa_mit
+# meet logic of the surrounding chip, which gets 30 % of the period on each
+# side. Its flops are assumed to have no hold margin of their own.
+set block_ports {adc* out_valid out0_* out1_* psel penable pwrite paddr* pwdata* pstrb* pprot* apb_p* pready prdata* pslverr irq}
 
 port_delays \
   [get_ports -quiet -filter "direction == input" $block_ports] \
