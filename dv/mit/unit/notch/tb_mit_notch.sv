@@ -461,6 +461,16 @@ module tb_mit_notch;
     run_samples(2_000);
   endtask
 
+  // Stages started on inputs of a few stream LSB, so that the level of f
+  // is below the exponent's floor for the first samples after each start
+  task automatic test_quiet();
+    for (int start = 0; start < 40; start++) begin
+      noise_sigma = real'(rng.range(1, 24));
+      apply_immediate(stage_cfg(NOTCH_ON, rng.range(MIN_POLE, MAX_POLE), rng.range(0, 4)), 1);
+      run_samples(40);
+    end
+  endtask
+
   // A locked stage carries the tone through blanking windows of about 740
   // samples, so the tone stays notched after each window
   task automatic test_blanking();
@@ -580,6 +590,7 @@ module tb_mit_notch;
       "modes": test_modes();
       "tones": test_tones();
       "random": test_random();
+      "quiet": test_quiet();
       default: fail($sformatf("no test named %s", name));
     endcase
     idle_cycles(FRAME_END + 2);

@@ -16,3 +16,4 @@ TESTS += mit_notch:tones:7:default
 TESTS += mit_notch:random:8:default
 TESTS += mit_notch:random:9:default
 TESTS += mit_notch:inflight:11:default
+TESTS += mit_notch:quiet:12:default
