@@ -116,8 +116,12 @@ module pa_mit_notch_check
   // --------------------------------------------------------------------------
   // The settings in force change only as a marked sample is taken or at a
   // load, and z changes only at the end of a frame or of a load's path.
+  // A synchronous reset changes the settings and z in the first cycle after
+  // it, so that cycle is left out.
   property settings_at_mark;
-    @(posedge clk) disable iff (!rst_n) !$stable(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !$stable(
         {
           mode_force,
           freeze_force,
@@ -133,7 +137,9 @@ module pa_mit_notch_check
   endproperty
 
   property z_at_frame_end;
-    @(posedge clk) disable iff (!rst_n) !$stable(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !$stable(
         {z_re, z_im}
     ) |-> $past(
         valid_at[LAST]
