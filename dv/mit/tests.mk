@@ -11,6 +11,8 @@ TESTS += $(foreach test,$(MIT_TESTS),mit:$(test):1:default)
 TESTS += mit:random_traffic:2:default mit:rate:2:default
 
 # On seed 3 a change of s from 2 to 7 on a locked stage leaves 16 saturated
-# outputs in the next 64 samples, against 1 in the 256 before it.
+# outputs in the next 64 samples of port 1, against 1 in the 256 before it,
+# and 3 against 6 on port 0. The outputs match the model, so the transient
+# comes from the specified arithmetic and not from a design fault.
 TESTS          += mit:s_change:3:default
 KNOWN_FAILURES += mit:s_change:3:default

@@ -437,6 +437,58 @@ module tb_mit_blank;
     run_samples(4_000);
   endtask
 
+  // The end of an escape at half the threshold. A tone whose envelope
+  // ripples across the threshold keeps an escape going, and blanking comes
+  // back only once the envelope is at most half the threshold.
+  task automatic test_escape();
+    pa_mit_blank_cfg_t next = fixed_cfg(200, 8, 10);
+    longint            ends_before;
+    longint            blanked_before;
+    next.run_limit = RUN_W'(1_000);
+    noise_sigma    = 1.0;
+    tone_frequency = 0.0208;
+    tone_start     = 0;
+    tone_stop      = 1 << 30;
+
+    // Tone well over the threshold until the run reaches L
+    tone_amplitude = 300.0;
+    apply_immediate(next, 1);
+    run_samples(1_500);
+    if (run_ends_seen != 1) fail($sformatf("%0d runs ended under the tone, want 1", run_ends_seen));
+
+    // Envelope from 190 to 212, across the threshold and over half of it
+    tone_amplitude = 190.0;
+    ends_before    = run_ends_seen;
+    blanked_before = blanked_seen;
+    run_samples(3_000);
+    if (run_ends_seen != ends_before || blanked_seen != blanked_before)
+      fail("the escape ended while the envelope was over half the threshold");
+
+    // Envelope below half the threshold ends the escape, and pulses blank
+    tone_amplitude = 80.0;
+    pulses(0.002, 400.0, 2, 6);
+    blanked_before = blanked_seen;
+    run_samples(3_000);
+    if (blanked_seen == blanked_before) fail("no pulse blanked after the escape");
+
+    // The rippling tone starts new runs once no escape holds it
+    pulses(0.0, 0.0, 1, 1);
+    tone_amplitude = 190.0;
+    ends_before    = run_ends_seen;
+    run_samples(3_000);
+    if (run_ends_seen == ends_before) fail("no run reached its limit under the rippling tone");
+
+    // Adaptive threshold from a low mean: the escape lasts until the mean
+    // reaches half the envelope, so the ripple starts no second run
+    tone_amplitude = 300.0;
+    apply_immediate(adaptive_cfg(64, 40, 6, 8, 10, 1_000), 1);
+    ends_before = run_ends_seen;
+    run_samples(4_000);
+    if (run_ends_seen != ends_before + 1)
+      fail($sformatf(
+           "%0d runs ended under the adaptive threshold, want 1", run_ends_seen - ends_before));
+  endtask
+
   // Fixed threshold with marked changes of the threshold, P, H and enable
   task automatic test_fixed();
     pulses(0.003, 250.0, 1, 40);
@@ -507,6 +559,7 @@ module tb_mit_blank;
       "zero": test_zero();
       "maxima": test_maxima();
       "run_limit": test_run_limit();
+      "escape": test_escape();
       "fixed": test_fixed();
       "adaptive": test_adaptive();
       "random": test_random();

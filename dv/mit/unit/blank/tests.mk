@@ -8,6 +8,7 @@ TB_DUT_mit_blank := pa_mit_blank
 TESTS += mit_blank:zero:1:default
 TESTS += mit_blank:maxima:2:default
 TESTS += mit_blank:run_limit:3:default
+TESTS += mit_blank:escape:8:default
 TESTS += mit_blank:fixed:4:default
 TESTS += mit_blank:adaptive:5:default
 TESTS += mit_blank:random:6:default
