@@ -23,6 +23,7 @@ FAIL_UNDER=(--fail-under-lines 90 --fail-under-branches 90)
 #           block   RTL folder   dv folder
 BLOCKS=(
   "trk      rtl/trk      dv/trk"
+  "mit      rtl/mit      dv/mit"
 )
 export MAIN_BLOCK=acq
 export BLOCK_NAMES="$MAIN_BLOCK" BLOCK_DV=""
