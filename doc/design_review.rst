@@ -111,3 +111,54 @@ TR-6b  All 48 components requesting a word and a     Low       The bound is 48 c
                                                                                                                of the code RAM checker
                                                                                                                and the proof pa_trk_code
 =====  ============================================  ========  ==============================================  ==========================
+
+3 Pasilla-MIT findings
+======================
+
+The architecture of the mitigation front end was reviewed in the same way
+before its RTL was written. Each finding below was shown with a concrete
+failing case and fixed in the architecture and in the specification
+``doc/mit_interface.rst``. The covering tests are top-level tests of
+``dv/mit/tb``, unit tests of ``dv/mit/unit`` and the trials of
+``dv/mit/targets.mk``, described in the test plan ``doc/mit_test_plan.rst``.
+MR-8 was found later by the one-tone trial and changed the escape rule of the
+run limit.
+
+The findings, their fixes and their tests are given in the following table.
+
+=====  ============================================  ========  ==============================================  ==========================
+Item   Failing case                                  Severity  Fix                                             Covering test
+=====  ============================================  ========  ==============================================  ==========================
+MR-1   A 30 dB tone switched on under the adaptive   High      A blanking run that reaches the host limit L    run_limit, mit_blank
+       threshold holds every sample over, over                 ends. The effective over flags are cleared and  run_limit, trial tone
+       samples never update the mean, and the port             the mean adapts on every sample of the escape.
+       stays blanked until it is enabled again.                Each such run raises BLANK_LONG.
+MR-2   Stage 1 locked on a 30 dB L5 tone at s = 5    High      A blanked sample enters a stage as its own      blank_carry, pulses_tone,
+       under DME pulses: zeros through each                    prediction 2^-s q, so f = q and y = 0, with no  mit_notch blanking,
+       blanking window drain f by 6e-11, and the               update of z or of the level of f.               trial pulses_tone
+       whole tone passes after every window.
+MR-3   A bound of 1 - 2^-12 on abs(z)^2 caps the     High      The bound is 1 - 2^-16, the weight of the last  z_bound, mit_notch bound,
+       notch depth at -36 dB (s = 7) and discards              fraction bit of z, and an update past it is     trials tone and mixed,
+       most updates at the bound, frequency part               scaled back radially and never discarded. The   the bound assertion of
+       included.                                               scale-back is shown to stay within the bound.   pa_mit_notch_check
+MR-4   W = 10, P = 127: a host reads the sequence    Medium    The sequence number steps to an odd value when  snapshot_reads (reads
+       number, an input figure of the new window,              the window mark enters the chains and to an     started in every cycle
+       a requantizer figure of the old one, and the            even value when it has left both. A read is     around a window end)
+       same number again, and keeps a mixed set.               kept only between equal even numbers.
+MR-5   An APPLY marks sample 5,000 and the ADC       Medium    BUSY lasts 127 accepted strobes plus D cycles.  immediate_stopped
+       stops at 5,040. BUSY never clears, so even              An IMMEDIATE APPLY is accepted while busy. It
+       an APPLY that disables the port is refused.             drops the mark, loads every unit at once and
+                                                               empties the delay line.
+MR-6   P = 0 on port 0 and P = 60 on port 1 delay    Low       Both ports are delayed by a fixed 127 samples,  two_p, change_p_s
+       the two bands by different amounts, a 733 ns            and the over flags are tapped 127 - P samples
+       bias that changes with P.                               behind the input, so P changes with no flush.
+MR-7   s changed from 7 to 5 on a locked stage       Low       At the marked sample f is rescaled by the       s_change, change_p_s,
+       leaves f at 126 A, and y is 39 dB above the             change of s and the level of f by the same      mit_notch pole
+       noise for about 32 samples.                             factor.
+MR-8   One tone at 30 dB under the adaptive          High      The escape lasts while the envelope is above    trial tone, run_limit
+       threshold: the escape ended at the first                half the threshold, so it ends with the
+       sample below the threshold, with the mean               threshold at twice the envelope.
+       just at the tone's envelope, whose ripple
+       started a new run at once. The port stayed
+       blanked for about 40,000 samples.
+=====  ============================================  ========  ==============================================  ==========================
