@@ -131,24 +131,23 @@ Item Subject                                    Status and reason
                                                 its smoke test uses 2 of the 48 channels. The bound checkers
                                                 do not run at gate level, because the netlist has no unit
                                                 hierarchy.
-11   Run time of continuous integration         Missed. ``make ci`` holds every check in one pool of job
-                                                slots and starts the longest runs first, and mutant runs
-                                                stop at their first failed check, but the checks add up to
-                                                about 340 CPU minutes (simulator and Verilator runs, proofs
-                                                and coverage builds, measured one check at a time on a
-                                                shared machine). A run of ``.ci/run`` on a clean clone with
-                                                eight cores, which shared the machine with other work for
-                                                its first 45 minutes, had ended after 55 minutes the 16
-                                                coverage models, 158 of the 202 coverage runs, the 15
-                                                proofs, the 60 mutant rows and the tracker's 5 trials,
-                                                none failed, with about 100 CPU minutes of tests and trials
-                                                left, so the whole takes about 70 minutes against the aim
-                                                of 30. A run held to two cores was stopped after 37
-                                                minutes, and from the CPU total it would take about 170
-                                                minutes, past the aim of 100 and the two hours after which
-                                                CI stops. About a third of the total is the coverage runs
-                                                under Verilator, which take up to five times the
-                                                simulator's time for the same tracker test.
+11   Run time of continuous integration     Not measured in full. ``make ci`` holds every check in one pool
+                                                of job slots and starts the longest runs first. Coverage
+                                                now measures the list of runs of the coverage document
+                                                (Pasilla code coverage, section 7), which reaches every
+                                                line, branch and cover point that all runs reach, and its
+                                                16 models and 112 runs took 2,658 s of CPU against 7,343 s
+                                                before (``make coverage``). With the other checks as
+                                                measured in the last clean-clone run (about 6,470 s), the
+                                                expected total is about 152 CPU minutes, so a run held to
+                                                two cores takes about 76 minutes, and about 81 with the 10
+                                                CPU minutes planned for the mitigation front end, just past
+                                                the aim of 80. On eight cores the expected time is about 20
+                                                minutes plus the longest chain (the tracker's coverage model
+                                                and its runs, about 15 minutes of CPU), against the aim of
+                                                30. Neither run has been made with the changed coverage. The
+                                                simulator's tests and trials are now most of the total
+                                                (about 90 of the 152 minutes).
 12   Coverage runs left out                     The tracker's tests long_interval and acc_saturation
                                                 simulate 13 million cycles each and are left out of the
                                                 coverage runs (``COVERAGE_SKIP`` in ``dv/trk/tests.mk``),
@@ -156,4 +155,79 @@ Item Subject                                    Status and reason
                                                 hour. Both run in the simulator in every CI run. Their cover
                                                 points are reached by long_commit (a commit of N = 32) and
                                                 by the lane checker's cover of a saturated dump.
+==== ========================================== ============================================================
+
+3 Pasilla-MIT open items
+========================
+
+The mitigation front end is at version 0.1. The items below are its missed
+targets, checks that have not run and weaknesses found by tests, trials or
+reasoning. None of them fails continuous integration. They are listed in the
+following table.
+
+==== ========================================== ============================================================
+Item Subject                                    Status and reason
+==== ========================================== ============================================================
+1    Standard-cell area                         Missed after two attempts. Synthesis gives 12,131 µm²
+                                                against 10,000 µm² (``make synth``), first 13,382 µm² and
+                                                then 12,131 µm² with the notch stage's multiplier operands
+                                                registered and registers trimmed in every unit. The eight
+                                                notch stages take 8,686 µm², the blankers 1,095 µm², the
+                                                requantizers 1,088 µm² and the control unit 1,315 µm²
+                                                (``doc/mit_layout.rst``). Most of the registers hold what
+                                                the specification keeps: settings in force, state, window
+                                                figures, snapshots and 1,652 bits of staging and pending
+                                                settings. A synthesis with clock gating gave 11,369 µm², and
+                                                staging settings in a register-file macro would save about
+                                                700 µm² but need an APPLY that copies over several cycles.
+                                                Neither is adopted.
+2    Setup slack with ideal clocks              Missed after two attempts. With its layout estimate the
+                                                block meets 409.2 MHz at the slow corner by 2 ps, and with
+                                                ideal clocks it misses by 223.2 ps (first 390.4 ps)
+                                                (``make synth``). The ten worst paths end in the product
+                                                registers of a notch stage's first multiplier, through its
+                                                operand select and the step's rounding.
+3    Pulses and a tone                          Missed. The pulses-and-tone trial loses 10.28 dB (spread
+                                                1.31 dB) against 2.0 dB, and 17.11 dB bypassed
+                                                (``make mit-targets``). The blanker sits ahead of the notch
+                                                stages, and with the ADC gain set on the tone the adaptive
+                                                threshold (four times a mean envelope of 196 to 219) lies
+                                                above the largest envelope of the 10-bit ADC (767), so no
+                                                pulse about 10 dB above the tone is detected and the block
+                                                blanks no sample. Every trial uses the same settings, and a
+                                                lower factor would blank noise in the other trials.
+                                                ``scripts/mit_targets.py`` reports this figure as a known
+                                                miss.
+4    Change of s from 2 to 7                    ``mit:s_change:3`` fails and is listed in
+                                                ``KNOWN_FAILURES``. A change of s from 2 to 7 on a locked
+                                                stage gives 16 saturated outputs in the 64 samples after it
+                                                (port 1) against 1 in the 256 before. The outputs equal the
+                                                model's, so the specified rescale causes it. Changes among
+                                                5, 6 and 7 leave at most one saturated output.
+5    Stages in AUTO on one tone                 All four stages of a port in AUTO lock onto one tone on the
+                                                same sample. Once the first applies its notch, about 30
+                                                outputs saturate at the opposite sign before the others
+                                                release (tone_dc_edge, samples 319 to 349, both ports). The
+                                                model agrees.
+6    Count of runs at the limit                 A blanking run that reaches L raises BLANK_LONG, but no
+                                                register counts such runs, which the plan of the block
+                                                asks for.
+7    Proofs                                     The plan gives four invariants to be proved at small sizes
+                                                (one output per input, 127 samples later; the blank rule;
+                                                settings changed whole at the marked sample; the bound of
+                                                abs(z)^2). They are concurrent assertions of the bound
+                                                checkers in every test, and no proof of this block is in
+                                                ``make formal``. A proof of the notch's bound module alone
+                                                was undecided after 20 minutes. The bound rests on the
+                                                argument of section 4.4 of the specification.
+8    Small steps of the notch                   With STEP of 2 or less z does not settle on a tone, as
+                                                section 4.3 of the specification notes.
+9    Layout and gate level                      pa_mit has not been laid out and has no gate-level run, so
+                                                its insertion delays in the constraints are an estimate
+                                                (``syn/pa_top.sdc``) and no hold, routing or equivalence
+                                                figure exists.
+10   Blank-rule checker                         The checker of the blank rule takes the restarts of a
+                                                load and of an enable from the blanker's own signal, so
+                                                its check rests on that decision being right. The model's
+                                                comparison of every output covers the decision.
 ==== ========================================== ============================================================
