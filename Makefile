@@ -166,16 +166,18 @@ tb_list    = $(if $(filter top,$(1)),dv/tb/tb.f, \
                dv/unit/$(1)/tb.f))))
 tb_params  = $(filter $(addsuffix =%,$(TB_PARAMETERS_$(1))),$(PARAMETERS_$(2)))
 
+# Each run keeps its CPU seconds (user and system) in cpu.txt beside its log.
 # A run passes when the simulator exits with 0 and the testbench printed its
 # pass line. A failed run does not stop make, so every listed run is reported.
 define test_rule
 $(TEST_DIR)/$(call test_name,$(1))/status: FORCE
 	@mkdir -p $$(@D)
 	@$$(call require_files,$(call tb_list,$(call test_field,$(1),1)))
-	@if timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,$(call test_field,$(1),1)),tb_$(call test_field,$(1),1),$(call test_field,$(1),2),$(call test_field,$(1),3),$(call tb_params,$(call test_field,$(1),1),$(call test_field,$(1),4)),$(TB_DUT_$(call test_field,$(1),1))) \
-	    2>&1 | head -c $(TEST_LOG_BYTES) > $$(@D)/sim.log && grep -Eq '$(PASS_PATTERN)' $$(@D)/sim.log; then \
+	@TIMEFORMAT='%3U %3S'; \
+	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,$(call test_field,$(1),1)),tb_$(call test_field,$(1),1),$(call test_field,$(1),2),$(call test_field,$(1),3),$(call tb_params,$(call test_field,$(1),1),$(call test_field,$(1),4)),$(TB_DUT_$(call test_field,$(1),1))) \
+	    2>&1 | head -c $(TEST_LOG_BYTES) > $$(@D)/sim.log; } 2> $$(@D)/cpu.txt && grep -Eq '$(PASS_PATTERN)' $$(@D)/sim.log; then \
 	  echo pass > $$@; else echo fail > $$@; fi
-	@echo "$$$$(cat $$@)  $(1)"
+	@echo "$$$$(cat $$@)  $(1), $$$$(awk '{ print $$$$1 + $$$$2 }' $$(@D)/cpu.txt) s CPU"
 endef
 
 $(foreach entry,$(TESTS),$(eval $(call test_rule,$(entry))))

@@ -14,10 +14,11 @@ PYTHON        ?= python3
 # ---- One trial ----
 $(TARGET_DIR)/trial_%/status: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@if timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,top),tb_top,detect_trial,$*,$(call tb_params,top,$(TARGET_BUILD)),$(TB_DUT_top)) $(NO_ASSERTIONS) \
-	    +TRIAL_DIR=$(@D) > $(@D)/sim.log 2>&1 && grep -Eq '$(PASS_PATTERN)' $(@D)/sim.log; then \
+	@TIMEFORMAT='%3U %3S'; \
+	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(call tb_list,top),tb_top,detect_trial,$*,$(call tb_params,top,$(TARGET_BUILD)),$(TB_DUT_top)) $(NO_ASSERTIONS) \
+	    +TRIAL_DIR=$(@D) > $(@D)/sim.log 2>&1; } 2> $(@D)/cpu.txt && grep -Eq '$(PASS_PATTERN)' $(@D)/sim.log; then \
 	  echo pass > $@; else echo fail > $@; fi
-	@echo "$$(cat $@)  trial $*"
+	@echo "$$(cat $@)  trial $*, $$(awk '{ print $$1 + $$2 }' $(@D)/cpu.txt) s CPU"
 
 # ---- Figures ----
 .PHONY: targets

@@ -3,6 +3,7 @@
 # formal.sh : run and report the SymbiYosys proofs of formal/
 # ============================================================================
 set -euo pipefail
+export TIMEFORMAT="%3U %3S"
 cd "$(dirname "$0")/.."
 
 # Yosys's abc can hang under a long TMPDIR.
@@ -14,14 +15,16 @@ compgen -G 'formal/*.sby' > /dev/null || { echo "error: no proofs in formal/" >&
 mkdir -p "$OUT"
 
 # ---- One proof ----
-# Writes the proof's row to OUT/NAME.row. Only a PASS passes. A failure, an
+# Writes the proof's row to OUT/NAME.row and its CPU seconds (user and
+# system) to OUT/NAME.cpu. Only a PASS passes. A failure, an
 # undecided induction or a time-out fails. A proof in bmc mode is bounded,
 # and its row gives the depth.
 prove() {
   local name=$1 proof=formal/$1.sby status mode depth bound
   test -f "$proof" || { echo "error: $proof is missing" >&2; exit 1; }
-  rm -f "$OUT/$name.row"
-  timeout "${PROOF_TIMEOUT:-300}" sby -f -d "$OUT/$name" "$proof" > "$OUT/$name.log" 2>&1 || true
+  rm -f "$OUT/$name.row" "$OUT/$name.cpu"
+  { time timeout "${PROOF_TIMEOUT:-300}" sby -f -d "$OUT/$name" "$proof" > "$OUT/$name.log" 2>&1 || true; } \
+    2> "$OUT/$name.cpu"
   status=$(cut -d' ' -f1 "$OUT/$name/status" 2> /dev/null || echo none)
   mode=$(awk '$1 == "mode" { print $2 }' "$proof")
   depth=$(awk '$1 == "depth" { print $2 }' "$proof")

@@ -3,6 +3,7 @@
 # mutants.sh : run each mutant of a block's table against its test
 # ============================================================================
 set -euo pipefail
+export TIMEFORMAT="%3U %3S"
 cd "$(dirname "$0")/.."
 
 fail() {
@@ -118,6 +119,7 @@ check() {
 }
 
 # ---- One row ----
+# The row's CPU seconds (user and system) go to OUT/ID.cpu.
 # Edits made since a row was drawn move its line. Reverse blame from the
 # commit of the row gives the line's number now, or another commit where
 # the line has since changed, and then the line is gone (0). A row of a unit
@@ -141,7 +143,7 @@ run() {
     read -r last now < <(git blame --porcelain --reverse "$drawn..HEAD" -L "$line,$line" -- "${fields[2]}" | head -n 1 | cut -d' ' -f1,2)
     [ "$last" = "$head" ] && line=$now || line=0
   fi
-  mutant "$id" "${fields[2]}" "$line" "${fields[5]}" "${fields[6]}" "${fields[7]}"
+  { time mutant "$id" "${fields[2]}" "$line" "${fields[5]}" "${fields[6]}" "${fields[7]}"; } 2> "$OUT/$id.cpu"
 }
 
 # ---- Report ----

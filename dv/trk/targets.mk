@@ -21,12 +21,12 @@ PYTHON            ?= python3
 define trk_trial
 	@$(call require_files,$(TRK_TARGET_LIST))
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@start=$$(date +%s); \
-	if timeout $(TEST_TIMEOUT) $(call sim_command,$(TRK_TARGET_LIST),tb_trk,$(1),$(TRK_TARGET_SEED),,$(TB_DUT_trk)) $(NO_ASSERTIONS) \
-	    +TRIAL_DIR=$(@D) $(2) > $(@D)/sim.log 2>&1 && grep -Eq '$(PASS_PATTERN)' $(@D)/sim.log; then \
+	@start=$$(date +%s); TIMEFORMAT='%3U %3S'; \
+	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(TRK_TARGET_LIST),tb_trk,$(1),$(TRK_TARGET_SEED),,$(TB_DUT_trk)) $(NO_ASSERTIONS) \
+	    +TRIAL_DIR=$(@D) $(2) > $(@D)/sim.log 2>&1; } 2> $(@D)/cpu.txt && grep -Eq '$(PASS_PATTERN)' $(@D)/sim.log; then \
 	  echo pass > $@; else echo fail > $@; fi; \
 	echo $$(( $$(date +%s) - start )) > $(@D)/time.txt
-	@echo "$$(cat $@)  trk $(notdir $(@D)), $$(cat $(@D)/time.txt) s"
+	@echo "$$(cat $@)  trk $(notdir $(@D)), $$(cat $(@D)/time.txt) s, $$(awk '{ print $$1 + $$2 }' $(@D)/cpu.txt) s CPU"
 endef
 
 $(TRK_TARGET_DIR)/snr_%/status: FORCE
