@@ -367,6 +367,9 @@ export SIMULATOR VERILATOR BUILD_DIR TOP RTL_LIST MACRO_LIST PASS_PATTERN COVERA
 # is checked.
 include dv/coverage.mk
 
+# A test of KNOWN_FAILURES fails and leaves no coverage data, so it is left
+# out as the tests of COVERAGE_SKIP are.
+COVERAGE_SKIP   += $(KNOWN_FAILURES)
 COVERAGE_DIR    := $(BUILD_DIR)/coverage
 COVERAGE_ALL    ?=
 COVERAGE_LISTED := $(sort $(foreach entry,$(COVERAGE_RUNS),$(call test_field,$(entry),1)))
