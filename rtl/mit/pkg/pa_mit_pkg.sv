@@ -1,5 +1,5 @@
 // ============================================================================
-// pa_mit_pkg.sv : mitigation front end widths, types and register map
+// pa_mit_pkg.sv : mitigation front end widths, settings and figures
 // ============================================================================
 
 package pa_mit_pkg;
