@@ -23,6 +23,8 @@ Testbench           Device under test             Reference
 ``mit``             ``pa_mit``, pins only          Transaction-level model of sections 2 to 11
 ``mit_notch``       ``pa_mit_notch``               Notch stage class of the model (section 4)
 ``mit_blank``       ``pa_mit_blank``               Blanker class of the model (section 3)
+``mit_system``      ``pa_mit`` driving ``pa_trk``  The tracker testbench's model, fed the
+                                                   outputs of the block's model
 =================== ============================= ==============================================
 
 The top-level testbench starts the design from random register contents drawn
