@@ -18,8 +18,9 @@ stops on an error or a figure of a block misses its target.
 All blocks are measured in one run and are reported apart. The table of
 blocks at the top of ``scripts/coverage.sh`` gives each block other than
 Pasilla-ACQ its RTL folder and its dv folder. Pasilla-TRK is measured on
-``rtl/trk/`` and Pasilla-ACQ on the rest of ``rtl/``, which also holds the
-modules that the blocks share (the RAM wrappers and the package). lcov's
+``rtl/trk/``, Pasilla-MIT on ``rtl/mit/`` and Pasilla-ACQ on the rest of
+``rtl/``, which also holds the modules that the blocks share (the RAM
+wrappers and the package). lcov's
 ``--extract`` and ``--remove`` split the export, and ``--summary`` with
 ``--fail-under-lines`` and ``--fail-under-branches`` judges each part. A new
 block is measured apart once its row is added to that table.
@@ -362,3 +363,35 @@ models of Pasilla-ACQ and the model of trk took 907 s against 856 s, a
 difference that the load of the shared machine can explain, so no gain of
 ``-O1`` over ``-Os`` in their builds is shown. A tracker run at ``-O1`` ran
 as many instructions as at ``-Os`` (callgrind, ``trk:saturation``).
+
+In the clean-clone run of ``make ci`` held to two cores (``tools/README.rst``,
+section 6), with the mitigation front end added, coverage took 2,862 s of
+CPU: 927 s and 445 s for the acquisition engine's 13 builds and its runs,
+546 s and 546 s for the tracker's 3 builds and its runs, and 361 s and 37 s
+for the mitigation front end's 3 builds and 50 runs.
+
+9 Pasilla-MIT results
+=====================
+
+The mitigation front end has no entry in the list of coverage runs, so its
+figures are measured on its runs: 30 of its 31 top-level runs, the 8 runs of
+the blanker's and the 12 of the notch stage's unit testbenches. The system test,
+whose model holds pa_mit and pa_trk, is left out through ``COVERAGE_SKIP``
+with its reason in ``dv/mit/system/tests.mk``, and ``mit:s_change:3``, a
+known failure, leaves no data. The totals reported by lcov for ``rtl/mit/``,
+with no exclusion of its own, are given in the following table.
+
+======================== ================= ========== ==========
+Measure                  Hit / found       Result     Required
+======================== ================= ========== ==========
+Lines                    1,338 / 1,350     99.1 %     90 %
+Branches                 1,735 / 1,778     97.6 %     90 %
+Cover points             110 / 110         all hit    all hit
+======================== ================= ========== ==========
+
+The cover points are the cover properties of ``dv/mit/sva/`` and the
+covergroup bins of the block's test plan. The missed lines and branches lie
+in the notch stage, most of them in its step (``pa_mit_notch_step.sv``,
+93.1 % of its lines) and in its removed-power figure
+(``pa_mit_notch_removed.sv``, 90.6 %). They have not been analysed one by
+one.
