@@ -2,11 +2,12 @@
 
 Pasilla is baseband IP for a dual-frequency (L1/E1 plus L5/E5a) GNSS receiver
 chip, written in SystemVerilog for ASAP7 with one 409.2 MHz clock. It holds
-two blocks, each usable alone with its own ports, registers and interrupt:
-the acquisition engine Pasilla-ACQ (`pa_top`) and the tracking correlator
-engine Pasilla-TRK (`pa_trk`). They share the RAM wrappers, the APB
-interface, package types and the testbench's RF plant and APB host, and no
-logic.
+three blocks, each usable alone with its own ports, registers and interrupt:
+the acquisition engine Pasilla-ACQ (`pa_top`), the tracking correlator
+engine Pasilla-TRK (`pa_trk`) and the interference mitigation front end
+Pasilla-MIT (`pa_mit`), which can feed either of the other two. They share
+the RAM wrappers, the APB interface, package types and the testbench's RF
+plant and APB host, and no logic.
 
 ## Pasilla-ACQ
 
@@ -85,7 +86,7 @@ that measured it, and the limits are the requirements'.
 | Standard-cell area, minimal build | 13,137 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
 | Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +183 ps default, +158 ps minimal; estimate +273 ps default, +246 ps minimal | 0 ps | `make synth` |
-| Line and branch coverage of the RTL outside `rtl/trk/`, by lcov | 100.0% of 1,871 lines, 99.1% of 6,156 branches, all 74 cover points hit | 90%, 90% | `make coverage` |
+| Line and branch coverage of the RTL outside `rtl/trk/` and `rtl/mit/`, by lcov | 100.0% of 1,871 lines, 99.1% of 6,156 branches, all 74 cover points hit, the same on all runs and on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +56.6 ps (pa_nc, slow corner), worst hold slack +11.9 ps (pa_nc, fast corner), 18,700 µm² of standard cells with 29,362 hold buffers (front end counted twice) | no violation, no negative slack | `make pnr` |
@@ -169,21 +170,99 @@ that measured it, and the limits are the specification's.
 | Layout of the seven units (input, lane, channel memory, code RAM, combiner, record FIFO, controller) | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +129.2 ps (pa_trk_chanmem, slow corner), worst hold slack +17.9 ps (pa_trk_code, fast corner); the lane's path into the words in force keeps +453.4 ps at the slow corner | no violation, no negative slack | `make pnr` |
 | Unit tests of the lane and the combiner against models of their own | 21 and 10 runs pass | all | `make test` |
 | Proofs of the record FIFO, code RAM arbiter, sample input, channel memory and command stamps | 12 properties in 6 proofs, all unbounded, and 2 cover runs that reach the counter wraps | all | `make formal` |
-| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (98.8% and 98.6% before), all 94 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker) | 90%, 90% | `make coverage` |
+| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (98.8% and 98.6% before), all 94 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker), the same on all runs and on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
 | Mutants of `dv/trk/mutants/mutants.tsv` | 25 killed, 3 proved equivalent, 2 waived, of 30 | at most 2 waived | `make mutants` |
 | Gate-level test and start from unknown values, synthesized netlist | smoke's records equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
+
+## Pasilla-MIT
+
+Pasilla-MIT is the interference mitigation front end of the same receiver.
+It sits between the two 10-bit ADC ports and the baseband blocks, blanks
+pulsed interference, removes tones with adaptive notch filters and
+requantizes each port to the 4-bit complex samples that Pasilla-ACQ and
+Pasilla-TRK take, so its outputs can drive the ADC ports of either block.
+Each port is one chain of a pulse blanker, four notch stages and a
+requantizer, which passes one sample at a time and delays it by exactly 127
+samples plus 27 cycles, the same on both ports and for every setting.
+
+This is version 0.1, which the version field of the ID register reads. It is
+not released: its open items, among them a standard-cell area above the
+specification's limit and one missed trial, are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+```
+ adc_valid, port 0 --> pa_mit_blank --> pa_mit_notch x 4 --> pa_mit_requant --> out_valid, port 0 (4-bit I/Q, blank)
+ (10-bit I/Q)          envelope,        complex adaptive     gain, round,
+                       threshold,       notch, prediction    saturate, gain loop
+                       128-sample line  through blanking
+ adc_valid, port 1 --> pa_mit_blank --> pa_mit_notch x 4 --> pa_mit_requant --> port 1
+                            ^                  ^                    ^
+                            | settings, apply and window marks; snapshots, live z, gain, events
+ APB4 <-------------> pa_mit_ctrl: registers, rate check, sample counter, apply, windows, interrupt
+```
+
+### Features
+
+- A pulse blanker per port with an envelope within 12% of the magnitude, a
+  fixed threshold or a factor times a running mean that adapts only outside
+  pulses, blanking from P samples before to H samples after each over
+  sample (P up to 127, H up to 4,095), and a run limit that ends a blanking
+  run under a steady tone or a gain step.
+- Four complex first-order notch stages per port, each adapting its zero by
+  a normalized gradient with the power exponent from a leading-one search,
+  a bound of 1 - 2^-16 on abs(z)^2 with radial scale-back, its own
+  prediction carried through blanked samples, lock detection with
+  hysteresis, the modes OFF, MONITOR, AUTO and ON, and FREEZE.
+- A requantizer with a log-domain gain from 2^-8 to 2^4 in steps of 1/256
+  octave, round to nearest, symmetric saturation to plus and minus 7, and a
+  gain loop in RUN, HOLD and SET.
+- Staged settings that every unit of a port takes at one marked sample, an
+  IMMEDIATE APPLY for start-up and stopped strobes, measurement windows of
+  2^10 to 2^24 samples with snapshots guarded by an odd and even sequence
+  number, sticky events and a level interrupt.
+
+The specification is [doc/mit_interface.rst](doc/mit_interface.rst), and the
+C register header is [sw/pa_mit_regs.h](sw/pa_mit_regs.h).
+
+### Measured results
+
+The results below were measured on version 0.1. Each names the make target
+that measured it, and the limits are the specification's. A loss is the
+prompt SNR of a NumPy double-precision correlator fed the block's output
+against the same correlator fed the unquantized samples of the same noise
+without interference, with its spread over 200 bootstrap draws.
+
+| Item | Measured | Limit | Target |
+|---|---|---|---|
+| Output samples, blank flags, register reads and interrupt against the transaction-level model | equal, bit for bit, in every test, unit test and trial (s_change with seed 3 fails a check of its own on saturated outputs, known issue 4 of the block) | every sample | `make test`, `make targets` |
+| Latency and throughput | every accepted strobe gives one output strobe 127 samples plus 27 cycles later, asserted in every test | 127 samples plus at most 40 cycles | `make test` |
+| Clean loss at 40 dB-Hz, blanker adaptive, stages in AUTO, gain loop running | L1 C/A -0.01 dB (spread 0.08), L5 0.08 dB (0.07) | 0.5 dB | `make targets` |
+| One tone at 30 dB (L1 C/A +1.7 MHz, L5 -3.1 MHz) | L1 C/A 0.24 dB (0.09), L5 0.27 dB (0.15) (bypassed 14.22 and 17.36 dB); locked 3,698 and 3,663 samples after the onset | 1.5 dB, 8,184 samples | `make targets` |
+| Two tones at 30 and 24 dB (+1.7 and -0.6 MHz, L1 C/A) | 1.18 dB (0.24) (bypassed 19.32 dB) | 2.0 dB | `make targets` |
+| DME-like pulses on L5, against the ideal blanker at 10% blanked | 0.18 dB (0.14) (bypassed 8.34 dB) | 1.0 dB | `make targets` |
+| Pulses and a 30 dB tone on L5, against the ideal blanker without the tone | 10.28 dB (1.31), missed (known issue 3 of the block; bypassed 17.11 dB) | 2.0 dB | `make targets` |
+| Standard-cell area, synthesis | 12,131 µm², missed (known issue 1 of the block) | 10,000 µm² | `make synth` |
+| Memory macros | 5,888 bits (four fakeregfile_32x46 for the delay lines) | 8,192 bits | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal -223.2 ps, missed (known issue 2 of the block); estimate +2 ps | 0 ps | `make synth` |
+| Unit tests of the blanker and the notch stage against the model's unit classes | 8 and 12 runs pass | all | `make test` |
+| System test: pa_trk fed pa_mit's outputs under a tone, its records against its own model fed pa_mit's model output | passes | pass | `make test` |
+| Line and branch coverage of `rtl/mit/`, by lcov | 99.1% of 1,350 lines and 97.6% of 1,778 branches with no exclusions, all 110 cover points hit, the system test left out (Pasilla code coverage, section 9) | 90%, 90% | `make coverage` |
+| Mutants of `dv/mit/mutants/mutants.tsv` | 29 killed, 1 proved equivalent, of 30 | at most 2 waived | `make mutants` |
+
+The block has not been laid out and has no gate-level run or proofs of its
+own (known issues 7 and 9 of the block).
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| rtl/ | acquisition RTL by unit, tracker RTL in `rtl/trk/`, shared package, interfaces and RAM wrappers, file lists `rtl/pa_rtl.f` and `rtl/pa_trk.f`, simulation models of the macros in `rtl/macros/` |
-| dv/ | acquisition testbench `dv/tb/` (with the shared plant and APB host), unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point models `dv/model/`, mutant table `dv/mutants/`; tracker testbench, unit testbenches, checkers and mutant table in `dv/trk/` |
+| rtl/ | acquisition RTL by unit, tracker RTL in `rtl/trk/`, mitigation RTL in `rtl/mit/`, shared package, interfaces and RAM wrappers, file lists `rtl/pa_rtl.f`, `rtl/pa_trk.f` and `rtl/pa_mit.f`, simulation models of the macros in `rtl/macros/` |
+| dv/ | acquisition testbench `dv/tb/` (with the shared plant and APB host), unit testbenches `dv/unit/`, bound checkers `dv/sva/`, floating-point models `dv/model/`, mutant table `dv/mutants/`; tracker testbench, unit testbenches, checkers and mutant table in `dv/trk/`; mitigation testbench, unit testbenches, system test with the tracker, checkers and mutant table in `dv/mit/` |
 | formal/ | proof harnesses of the acquisition engine (coherent RAM guard, queues, input index counter) and of the tracker (record FIFO, code RAM arbiter, sample input, channel memory, command stamps) |
 | doc/ | specifications, design review, test plans, coverage, layout, known issues |
 | syn/ | constraints and layout settings |
 | sw/ | register headers |
-| scripts/ | coverage, formal, mutant and target scripts |
+| scripts/ | coverage, formal, mutant and target scripts, and the generator of the requantizer's gain table |
 | tools/ | the commands of synthesis, the router, the simulator and the equivalence checker (see [tools/README.rst](tools/README.rst)) |
 
 ## Running
@@ -197,33 +276,39 @@ make -j"$(nproc)" ci
 The target `ci` runs the targets `lint`, `test`, `targets`, `elab`, `formal`,
 `coverage` and `mutants` in one make, so that all of their runs share the job
 slots, and it starts the longest runs first. It lints both builds of the
-acquisition engine and the tracker with Verilator and slang, and runs every
-unit and top-level test of `dv/tests.mk`, `dv/unit/*/tests.mk`,
-`dv/trk/tests.mk` and `dv/trk/unit/*/tests.mk` with the simulator. It runs the
-40 detection and implementation-loss trials of the acquisition engine and the
-tracker's loss, combining-gain and closed-loop trials, checks both elaborated
-designs for latches, loops and undriven or multiply driven nets, runs the
-proofs of `formal/`, measures the line and branch coverage of both blocks
-and runs the mutants of `dv/mutants/mutants.tsv` and
-`dv/trk/mutants/mutants.tsv`. It takes longer than the half hour aimed at on
-eight cores (known issue 11 of the tracker). Further targets are `synth`, `gl`
-and `pnr`, which need the ASAP7 platform of the layout flow and run outside
-continuous integration. `make synth` synthesizes both blocks. `make gl` runs
-the gate-level tests and the start from unknown values on the synthesized
-netlist of each build of the acquisition engine and of the tracker, in about
-23 minutes with synthesis on a shared machine, most of it the tracker's
-smoke test. Both blocks are past the size at which the layout flow takes a
-whole block, so `make pnr` lays them out unit by unit from the flat-port
-wrappers in `syn/units/`, with the one config `syn/config.mk` and the one
-constraint file `syn/pa_top.sdc`, then signs off each unit at the slow and
-fast corners and proves its routed netlist equal to its RTL. The acquisition
-engine's units are pa_frontend, pa_code, pa_mf, pa_fft, pa_nc, pa_peak and
-pa_ctrl, and the minimal build lays out again pa_frontend, pa_code and
-pa_ctrl, the units that take a build parameter. The tracker's are
-pa_trk_input, one pa_trk_lane, one pa_trk_chanmem, pa_trk_code, pa_trk_comb,
-pa_trk_record and pa_trk_ctrl. [doc/layout.rst](doc/layout.rst) and
-[doc/trk_layout.rst](doc/trk_layout.rst) give the port budgets and the results
-of every unit. The tools that each step uses are listed in
-[tools/README.rst](tools/README.rst).
+acquisition engine, the tracker and the mitigation front end with Verilator
+and slang, and runs every unit, top-level and system test of `dv/tests.mk`,
+`dv/unit/*/tests.mk`, `dv/trk/tests.mk`, `dv/trk/unit/*/tests.mk`,
+`dv/mit/tests.mk`, `dv/mit/unit/*/tests.mk` and `dv/mit/system/tests.mk` with
+the simulator, with assertions on. The tests of `KNOWN_FAILURES` are
+reported apart and listed in the known issues. It runs the 40 detection and
+implementation-loss trials of the acquisition engine, the tracker's loss,
+combining-gain and closed-loop trials and the mitigation front end's SNR
+trials, all without assertions, checks the three elaborated designs for
+latches, loops and undriven or multiply driven nets, runs the proofs of
+`formal/`, measures the line and branch coverage of each block and runs the
+mutants of `dv/mutants/mutants.tsv`, `dv/trk/mutants/mutants.tsv` and
+`dv/mit/mutants/mutants.tsv`. Its run times on eight and on two cores are
+given in [tools/README.rst](tools/README.rst). Further targets are `synth`,
+`gl` and `pnr`, which need the ASAP7 platform of the layout flow and run
+outside continuous integration. `make synth` synthesizes the three blocks.
+`make gl` runs the gate-level tests and the start from unknown values on the
+synthesized netlist of each build of the acquisition engine and of the
+tracker, in about 23 minutes with synthesis on a shared machine, most of it
+the tracker's smoke test. The acquisition engine and the tracker are past
+the size at which the layout flow takes a whole block, so `make pnr` lays
+them out unit by unit from the flat-port wrappers in `syn/units/`, with the
+one config `syn/config.mk` and the one constraint file `syn/pa_top.sdc`, then
+signs off each unit at the slow and fast corners and proves its routed
+netlist equal to its RTL. The acquisition engine's units are pa_frontend,
+pa_code, pa_mf, pa_fft, pa_nc, pa_peak and pa_ctrl, and the minimal build
+lays out again pa_frontend, pa_code and pa_ctrl, the units that take a build
+parameter. The tracker's are pa_trk_input, one pa_trk_lane, one
+pa_trk_chanmem, pa_trk_code, pa_trk_comb, pa_trk_record and pa_trk_ctrl.
+[doc/layout.rst](doc/layout.rst) and [doc/trk_layout.rst](doc/trk_layout.rst)
+give the port budgets and the results of every unit. The mitigation front
+end is synthesized whole and not yet laid out
+([doc/mit_layout.rst](doc/mit_layout.rst)). The tools that each step uses are
+listed in [tools/README.rst](tools/README.rst).
 
-Open items of both blocks are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Open items of the three blocks are listed in [doc/known_issues.rst](doc/known_issues.rst).
