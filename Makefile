@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, synthesis and layout of Pasilla-ACQ and Pasilla-TRK
+# Makefile : lint, tests, synthesis and layout of the Pasilla blocks
 # ============================================================================
 
 SHELL       := bash
