@@ -131,23 +131,14 @@ Item Subject                                    Status and reason
                                                 its smoke test uses 2 of the 48 channels. The bound checkers
                                                 do not run at gate level, because the netlist has no unit
                                                 hierarchy.
-11   Run time of continuous integration     Not measured in full. ``make ci`` holds every check in one pool
-                                                of job slots and starts the longest runs first. Coverage
-                                                now measures the list of runs of the coverage document
-                                                (Pasilla code coverage, section 7), which reaches every
-                                                line, branch and cover point that all runs reach, and its
-                                                16 models and 112 runs took 2,658 s of CPU against 7,343 s
-                                                before (``make coverage``). With the other checks as
-                                                measured in the last clean-clone run (about 6,470 s), the
-                                                expected total is about 152 CPU minutes, so a run held to
-                                                two cores takes about 76 minutes, and about 81 with the 10
-                                                CPU minutes planned for the mitigation front end, just past
-                                                the aim of 80. On eight cores the expected time is about 20
-                                                minutes plus the longest chain (the tracker's coverage model
-                                                and its runs, about 15 minutes of CPU), against the aim of
-                                                30. Neither run has been made with the changed coverage. The
-                                                simulator's tests and trials are now most of the total
-                                                (about 90 of the 152 minutes).
+11   Run time of continuous integration         Met. A clean-clone run of ``.ci/run`` held to two cores
+                                                (``make -j2``) passed in 62 minutes with 7,384 s of CPU,
+                                                against the aim of 80 minutes and the two hours after which
+                                                CI stops, and on eight cores in 21 minutes with 9,911 s,
+                                                against the aim of 30, with the mitigation front end's
+                                                checks included (``tools/README.rst``, section 6). The
+                                                run of release 1.0 held to two cores was not run to the
+                                                end.
 12   Coverage runs left out                     The tracker's tests long_interval and acc_saturation
                                                 simulate 13 million cycles each and are left out of the
                                                 coverage runs (``COVERAGE_SKIP`` in ``dv/trk/tests.mk``),
