@@ -156,11 +156,17 @@ module pa_ctrl_regs
 
   // pslverr comes from the write decisions below in the write's only access
   // cycle, and from a registered flag on reads.
+  //
+  // pready_q can be set in the cycle before a reset and clears only at the
+  // end of the reset's first cycle, so rst_n gates pready and pslverr, and
+  // the host holds the transfer until it is captured after the reset. The
+  // strobes of that cycle reach only registers that the same reset clears,
+  // so they take no gate, which keeps rst_n out of the write decisions.
   logic write_refused;
 
-  assign apb.pready  = pready_q;
+  assign apb.pready  = pready_q && rst_n;
   assign apb.prdata  = prdata_q;
-  assign apb.pslverr = pready_q && (write_q ? write_refused : read_error_q);
+  assign apb.pslverr = apb.pready && (write_q ? write_refused : read_error_q);
 
   // --------------------------------------------------------------------------
   // Job staging and queue
