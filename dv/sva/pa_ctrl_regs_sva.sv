@@ -61,6 +61,8 @@ module pa_ctrl_regs_sva
   assert property (pready |-> psel && penable);
   a_error_with_ready :
   assert property (pslverr |-> pready);
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready && !pslverr);
   a_write_no_wait :
   assert property (setup_phase && pwrite |=> pready);
   a_read_one_wait :
