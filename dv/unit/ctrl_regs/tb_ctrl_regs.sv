@@ -483,19 +483,69 @@ module tb_ctrl_regs
     rst_n        = 1'b0;
     apb.psel     = 1'b0;
     apb.penable  = 1'b0;
+    reset_models();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic reset_models();
     seq_go       = 1'b0;
     seq_finish   = 1'b0;
     push_request = 1'b0;
     clear_hooks();
     check_taps_at_start = 0;
-    repeat (4) @(negedge clk);
     started_jobs.delete();
     code_log.delete();
     abort_count = 0;
     for (int p = 0; p < NUM_PORTS; p++)
       for (int b = 0; b < NUM_BANKS; b++)
         for (int t = 0; t < MAX_TAPS; t++) expected_taps[p][b][t] = 8'h00;
+  endtask
+
+  // A reset that starts after the first lead access cycles of a transfer,
+  // which the host holds until pready
+  task automatic reset_in_access(input bit write, input logic [15:0] addr,
+                                 input logic [31:0] data, input int lead, input int cycles,
+                                 output logic [31:0] rdata, output logic error);
+    int waits;
+    @(negedge clk);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = write;
+    apb.paddr   = addr;
+    apb.pwdata  = write ? data : 32'hDEAD_BEEF;
+    apb.pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    repeat (lead) begin
+      #1;
+      check(apb.pready == 1'b0, $sformatf("transfer to 0x%04h completed early", addr));
+      @(negedge clk);
+    end
+    rst_n = 1'b0;
+    reset_models();
+    for (int i = 0; i < cycles; i++) begin
+      #1;
+      check(apb.pready == 1'b0 && apb.pslverr == 1'b0, $sformatf(
+            "transfer to 0x%04h completed in cycle %0d of a %0d-cycle reset", addr, i, cycles));
+      @(negedge clk);
+    end
     rst_n = 1'b1;
+    #1;
+    waits = 0;
+    while (apb.pready !== 1'b1 && waits < 8) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    check(apb.pready === 1'b1, $sformatf("transfer to 0x%04h held over a reset never completed",
+                                         addr));
+    rdata = apb.prdata;
+    error = apb.pslverr;
+    @(negedge clk);
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1532,6 +1582,27 @@ module tb_ctrl_regs
     expect_queued(1, "submit after reset");
     command(32'(1) << CMD_FLUSH);
     check_taps_bus();
+
+    // Resets of 1 to 4 cycles from the access cycle of a code write, and of
+    // 1 and 2 cycles from the second access cycle of a read
+    for (int cycles = 1; cycles <= 4; cycles++) begin
+      reset_in_access(1'b1, code_address(0, 7 + cycles), 32'hA5A5_0000 + 32'(cycles), 0,
+                      cycles, rdata, error);
+      check(!error, "code write held over a reset refused");
+      idle(2);
+      check(code_log.size() == 1, $sformatf(
+            "code writes after a %0d-cycle reset: %0d, expected 1", cycles, code_log.size()));
+      if (code_log.size() == 1) begin
+        check(code_log[0].buffer == 1'b0 && code_log[0].addr == 9'(7 + cycles) &&
+                code_log[0].data == 32'hA5A5_0000 + 32'(cycles) && code_log[0].strb == 4'hF,
+              "code write held over a reset");
+      end
+    end
+    for (int cycles = 1; cycles <= 2; cycles++) begin
+      reset_in_access(1'b0, REG_ID, '0, 1, cycles, rdata, error);
+      check(!error && rdata == {16'h5041, 4'd1, 4'd0, 5'b0, BLANKING_EN, BOC_DIRECT_EN, PORT1_EN},
+            "read of ID held over a reset");
+    end
   endtask
 
   // ---- Back-to-back transfers ----
