@@ -216,8 +216,10 @@ module pa_fft_sva
   else $error("interval descriptor %p, expected %p", out_desc, order_queue[order_head]);
 
   // ---- Coherent RAM guard ----
+  // An interval owes reads from the cycle after its descriptor to the cycle
+  // of its last read, so a write in the cycle after that read is legal.
   a_row_not_written_while_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid && owing != '0 |=> !write_request)
+  assert property (@(posedge clk) disable iff (!rst_n) write_request |-> owing == '0)
   else $error("row written while an interval still owes reads");
 
   a_write_from_row :
