@@ -205,8 +205,9 @@ module pa_fft_reader_formal
   // Accepted descriptors queue in arrival order. Each one is taken up when
   // its marker leaves the reader. A taken interval that is not skipped owes
   // 1,024 x P reads, word (p, h) at row 16 p + h / 64 and slice h / 16 mod 4,
-  // with h the outer count. An interval owes reads from its descriptor until
-  // its last read.
+  // with h the outer count. An interval owes reads from the cycle after its
+  // descriptor to the cycle of its last read, so a row may be written in the
+  // cycle after that read.
   logic                  queue_skipped [DESC_DEPTH];
   logic                  queue_final   [DESC_DEPTH];
   logic [   NPART_W-1:0] queue_npart   [DESC_DEPTH];
