@@ -23,6 +23,7 @@ Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host d
 APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
 Tests                   pa_tb_tests.svh       One task per test, with shared helpers
 More tests              pa_tb_tests_more.svh  Mixed modes, grids, collisions, overrun, reset timings
+Limit tests             pa_tb_limits.svh      Transfers held across a reset, short partials
 Full-size corners       pa_tb_corners.svh     Tiered code and BOC side peaks at 1.023 Mcps
 Cover points            pa_tb_coverage.svh    Covergroups of jobs, reports, refusals and collisions
 Utilities               pa_tb_util.svh        Error log, random numbers, sample streams, blanking
@@ -174,6 +175,10 @@ Short intervals                 overrun_short         OVERRUN on passes of a 1,0
 Reset at each activity          reset_each_build      reset at a partial dump, during an FFT and during the
                                                       peak search, each with a read or write and strobes in
                                                       the first cycle and a job checked afterwards
+Transfer held across a reset    reset_held_access     CODE0 write whose access phase meets rst_n low for 1 to
+                                                      4 cycles, held until pready, then a job on the new
+                                                      word; a read whose second access cycle starts a reset
+                                                      of 1 to 4 cycles; pready low in every reset cycle
 =============================== ===================== =========================================================
 
 2.1 Covergroups

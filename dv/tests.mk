@@ -7,7 +7,8 @@ TOP_TESTS := model_selfcheck smoke_regs bpsk10_single back_to_back_jobs errors \
              doppler_edges tiered_code boc_direct blanking second_port \
              strong_signal abort_burst first_pass_held sideband ca_then_boc \
              boc_saturation presum_ca grid_steps sparse_peaks collisions \
-             overrun_short reset_each_build tiered_e1 boc_side_peaks
+             overrun_short reset_each_build tiered_e1 boc_side_peaks \
+             reset_held_access
 
 TESTS += $(foreach test,$(TOP_TESTS),top:$(test):1:default)
 TESTS += $(foreach test,$(TOP_TESTS),top:$(test):2:default)

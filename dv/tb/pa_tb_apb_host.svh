@@ -10,11 +10,13 @@ class pa_tb_apb_host;
   int                               last_waits;
   longint                           last_done;
   int                               error_codes   [$];
+  int                               completed_in_reset;
 
   function new(virtual pa_tb_bus_if bus, bit [ADDR_W-1:0] error_address);
     this.bus           = bus;
     this.error_address = error_address;
     bus_lock           = new(1);
+    completed_in_reset = 0;
     bus.psel           = 1'b0;
     bus.penable        = 1'b0;
     bus.pwrite         = 1'b0;
@@ -85,6 +87,8 @@ class pa_tb_apb_host;
         break;
       end
     end
+    // A test that holds a transfer across a reset reads this count
+    if (bus.rst_n !== 1'b1) completed_in_reset++;
     read_data = bus.prdata;
     error     = bus.pslverr;
     if ($isunknown(bus.prdata) && !write)

@@ -104,6 +104,7 @@ module tb_top
   `include "pa_tb_tests_more.svh"
   `include "pa_tb_corners.svh"
   `include "pa_tb_detect.svh"
+  `include "pa_tb_limits.svh"
 
   // ---- Test selection ----
   initial begin
@@ -151,6 +152,7 @@ module tb_top
       "reset_each_build":  test_reset_each_build();
       "tiered_e1":         test_tiered_e1();
       "boc_side_peaks":    test_boc_side_peaks();
+      "reset_held_access": test_reset_held_access();
       "detect_trial":      test_detect_trial();
       default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
