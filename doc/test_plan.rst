@@ -179,6 +179,15 @@ Transfer held across a reset    reset_held_access     CODE0 write whose access p
                                                       4 cycles, held until pready, then a job on the new
                                                       word; a read whose second access cycle starts a reset
                                                       of 1 to 4 cycles; pready low in every reset cycle
+Short partials                  partials_two,         BPSK(10) at the RATE limit with one tap of 1 and
+                                partials_two_half,    P = 16 on port 0, strobes on both ports: L = 16 (two
+                                partials_four         samples a partial), 20 and 32, one pass of one
+                                                      interval checked cell by cell
+Short partials, sustained       partials_sustained    L = 32, P = 16, K = 16, 16 code steps at RATE
+                                                      0x4100_0000 plus a code Doppler of 2^20 (one sample
+                                                      every 19.63 cycles), then a job of 4,092 chips
+One sample a partial            partials_one          RANGE for L = 15 and for P = 17, either of which
+                                                      would leave partials of one sample
 =============================== ===================== =========================================================
 
 2.1 Covergroups

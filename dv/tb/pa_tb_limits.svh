@@ -90,3 +90,104 @@ task automatic test_reset_held_access();
   end
   check_idle_status("after the reads");
 endtask
+
+// ----------------------------------------------------------------------------
+// Short partials at the highest resampled rates
+// ----------------------------------------------------------------------------
+localparam bit [31:0] RATE_LIMIT_WORD = 32'h4100_0000;
+localparam bit [31:0] CDOPP_LIMIT_WORD = 32'h0010_0000;
+
+// BPSK(10) job of 16 partials on port 0 with one tap of 1 in bank 1. The
+// dumps are not shifted, so that a partial of two samples still leaves most
+// cells above zero.
+function automatic pa_tb_job short_partial_job(string name, int tag, int code_len, int intervals,
+                                               int code_steps, bit [31:0] cdopp);
+  pa_tb_job job = new_job(name, tag, 0, code_len, 16, intervals);
+  job.tap_bank      = 1;
+  job.out_shift     = 4;
+  job.dump_shift    = 0;
+  job.mag_shift     = 2;
+  job.rate          = RATE_LIMIT_WORD;
+  job.cdopp_start   = cdopp;
+  job.code_steps_m1 = code_steps - 1;
+  return job;
+endfunction
+
+task automatic load_unit_tap();
+  int unit_tap[] = new[1];
+  unit_tap[0] = 1;
+  host.load_taps(0, 1, unit_tap);
+endtask
+
+// One job with partials of N_I / 16 samples, whose report is checked cell by
+// cell against the model
+task automatic run_short_partials(input int code_len);
+  pa_tb_code code;
+  pa_tb_job  job;
+  setup(400_000);
+  code = pa_tb_code::random(code_len, rng);
+  host.load_code(0, code);
+  load_unit_tap();
+  job = short_partial_job($sformatf("L %0d", code_len), 8'h61, code_len, 1, 1, 32'h0);
+  pa_tb_log::info($sformatf("%0d samples in 16 partials, one every %.2f cycles",
+                            job.interval_length(), ADC_RATE / job.sample_rate(0) * 5.0));
+  host.submit_ok(job);
+  wait_idle(300_000);
+  check_reports(job_context(0), 1, 0, job.name);
+  check_idle_status("after the job");
+endtask
+
+task automatic test_partials_two();
+  run_short_partials(16);
+endtask
+
+task automatic test_partials_two_half();
+  run_short_partials(20);
+endtask
+
+task automatic test_partials_four();
+  run_short_partials(32);
+endtask
+
+// Partials of one sample need N_I below 32, which the code length range
+// refuses
+task automatic test_partials_one();
+  pa_tb_job job;
+  setup(100_000);
+  load_unit_tap();
+  job = short_partial_job("L 15", 8'h62, MIN_CODE_LEN - 1, 1, 1, 32'h0);
+  host.stage(job);
+  host.expect_refusal(1'b1, REG_CMD, 32'h1 << CMD_SUBMIT, ERR_RANGE, "submit with L 15");
+  job.npart = MAX_PARTIALS + 1;
+  job.code_len = MIN_CODE_LEN;
+  host.stage(job);
+  host.expect_refusal(1'b1, REG_CMD, 32'h1 << CMD_SUBMIT, ERR_RANGE, "submit with P 17");
+  check_idle_status("after the refusals");
+endtask
+
+// Sixteen passes of 16 intervals with four samples a partial, one every 19.63
+// cycles, then a job of normal length on the same port
+task automatic test_partials_sustained();
+  pa_tb_code        code_short;
+  pa_tb_code        code_long;
+  pa_tb_job         sustained;
+  pa_tb_job         after;
+  setup(1_500_000);
+  code_short = pa_tb_code::random(32, rng);
+  code_long  = pa_tb_code::random(4092, rng);
+  host.load_code(0, code_short);
+  host.load_code(1, code_long);
+  load_unit_tap();
+
+  sustained = short_partial_job("sustained", 8'h63, 32, 16, 16, CDOPP_LIMIT_WORD);
+  pa_tb_log::info($sformatf("one sample every %.3f cycles",
+                            ADC_RATE / sustained.sample_rate(0) * 5.0));
+  after = new_job("after", 8'h64, 1, 4092, 8, 1);
+  host.submit_ok(sustained);
+  host.submit_ok(after);
+  wait_idle(1_300_000);
+
+  check_reports(job_context(0), 16, 0, "sustained job");
+  check_reports(job_context(1), 1, 0, "job after it");
+  pa_tb_log::info($sformatf("%0d overrun reports", scoreboard.overruns));
+endtask

@@ -153,6 +153,11 @@ module tb_top
       "tiered_e1":         test_tiered_e1();
       "boc_side_peaks":    test_boc_side_peaks();
       "reset_held_access": test_reset_held_access();
+      "partials_one":      test_partials_one();
+      "partials_two":      test_partials_two();
+      "partials_two_half": test_partials_two_half();
+      "partials_four":     test_partials_four();
+      "partials_sustained": test_partials_sustained();
       "detect_trial":      test_detect_trial();
       default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
