@@ -18,6 +18,7 @@ The parts of the testbench are given in the following table.
 Part                    File                  Function
 ======================= ===================== ==================================================
 Top level               tb_top.sv             Design instance, cell monitor, probes, test selection
+FFT read probe          pa_tb_fft_probe.sv    Dump rows in the cycle of an interval's last read
 Shared top parts        pa_tb_harness.svh     Clock, pins, ADC drivers, bus monitor, watchdog
 Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host drives
 APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
@@ -188,6 +189,11 @@ Short partials, sustained       partials_sustained    L = 32, P = 16, K = 16, 16
                                                       every 19.63 cycles), then a job of 4,092 chips
 One sample a partial            partials_one          RANGE for L = 15 and for P = 17, either of which
                                                       would leave partials of one sample
+Dump row at the FFT's last read fft_row_at_last_read  L = 40, P = 16, K = 2, 16 code steps at one sample
+                                                      every 19.63 cycles, reports popped as they arrive;
+                                                      overrun passes, and a dump row in the cycle of the
+                                                      last read of an interval (P = 16, h = 1023), which a
+                                                      bound probe counts and the test requires
 =============================== ===================== =========================================================
 
 2.1 Covergroups

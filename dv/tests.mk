@@ -9,7 +9,7 @@ TOP_TESTS := model_selfcheck smoke_regs bpsk10_single back_to_back_jobs errors \
              boc_saturation presum_ca grid_steps sparse_peaks collisions \
              overrun_short reset_each_build tiered_e1 boc_side_peaks \
              reset_held_access partials_one partials_two partials_two_half \
-             partials_four partials_sustained
+             partials_four partials_sustained fft_row_at_last_read
 
 TESTS += $(foreach test,$(TOP_TESTS),top:$(test):1:default)
 TESTS += $(foreach test,$(TOP_TESTS),top:$(test):2:default)

@@ -191,3 +191,29 @@ task automatic test_partials_sustained();
   check_reports(job_context(1), 1, 0, "job after it");
   pa_tb_log::info($sformatf("%0d overrun reports", scoreboard.overruns));
 endtask
+
+// ----------------------------------------------------------------------------
+// fft_row_at_last_read
+// ----------------------------------------------------------------------------
+// Sixteen passes of two intervals with five samples a partial. The passes
+// overrun, and a dump row of a later pass meets the FFT's last read of the
+// interval that it is reading. Reports are popped as they arrive.
+task automatic test_fft_row_at_last_read();
+  pa_tb_code code;
+  pa_tb_job  job;
+  int        rows_before;
+  setup(600_000);
+  code = pa_tb_code::random(40, rng);
+  host.load_code(0, code);
+  load_unit_tap();
+  rows_before = pa_tb_probes::rows_at_last_read;
+  job = short_partial_job("L 40", 8'h65, 40, 2, 16, CDOPP_LIMIT_WORD);
+  host.submit_ok(job);
+  wait_idle(500_000);
+  check_reports(job_context(0), 16, 0, job.name);
+  pa_tb_log::info($sformatf("%0d overrun reports, %0d intervals read to the end, %0d rows at a last read",
+                            scoreboard.overruns, pa_tb_probes::last_reads,
+                            pa_tb_probes::rows_at_last_read - rows_before));
+  pa_tb_log::check(pa_tb_probes::rows_at_last_read > rows_before,
+                   "no dump row arrived in the cycle of an FFT's last read");
+endtask

@@ -20,4 +20,10 @@ package pa_tb_pkg;
   `include "pa_tb_host.svh"
   `include "pa_tb_selfcheck.svh"
 
+  // ---- Events counted by bound probes ----
+  class pa_tb_probes;
+    static int last_reads = 0;
+    static int rows_at_last_read = 0;
+  endclass
+
 endpackage

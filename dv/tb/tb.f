@@ -5,4 +5,5 @@
 +incdir+dv/tb
 dv/tb/pa_tb_bus_if.sv
 dv/tb/pa_tb_pkg.sv
+dv/tb/pa_tb_fft_probe.sv
 dv/tb/tb_top.sv

@@ -158,6 +158,7 @@ module tb_top
       "partials_two_half": test_partials_two_half();
       "partials_four":     test_partials_four();
       "partials_sustained": test_partials_sustained();
+      "fft_row_at_last_read": test_fft_row_at_last_read();
       "detect_trial":      test_detect_trial();
       default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
