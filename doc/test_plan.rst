@@ -18,11 +18,13 @@ The parts of the testbench are given in the following table.
 Part                    File                  Function
 ======================= ===================== ==================================================
 Top level               tb_top.sv             Design instance, cell monitor, probes, test selection
+FFT read probe          pa_tb_fft_probe.sv    Dump rows in the cycle of an interval's last read
 Shared top parts        pa_tb_harness.svh     Clock, pins, ADC drivers, bus monitor, watchdog
 Testbench pins          pa_tb_bus_if.sv       APB and reset pins that the host drives
 APB host                pa_tb_host.svh        Transfers, loading, job submit, abort, report reader
 Tests                   pa_tb_tests.svh       One task per test, with shared helpers
 More tests              pa_tb_tests_more.svh  Mixed modes, grids, collisions, overrun, reset timings
+Limit tests             pa_tb_limits.svh      Transfers held across a reset, short partials
 Full-size corners       pa_tb_corners.svh     Tiered code and BOC side peaks at 1.023 Mcps
 Cover points            pa_tb_coverage.svh    Covergroups of jobs, reports, refusals and collisions
 Utilities               pa_tb_util.svh        Error log, random numbers, sample streams, blanking
@@ -174,6 +176,24 @@ Short intervals                 overrun_short         OVERRUN on passes of a 1,0
 Reset at each activity          reset_each_build      reset at a partial dump, during an FFT and during the
                                                       peak search, each with a read or write and strobes in
                                                       the first cycle and a job checked afterwards
+Transfer held across a reset    reset_held_access     CODE0 write whose access phase meets rst_n low for 1 to
+                                                      4 cycles, held until pready, then a job on the new
+                                                      word; a read whose second access cycle starts a reset
+                                                      of 1 to 4 cycles; pready low in every reset cycle
+Short partials                  partials_two,         BPSK(10) at the RATE limit with one tap of 1 and
+                                partials_two_half,    P = 16 on port 0, strobes on both ports: L = 16 (two
+                                partials_four         samples a partial), 20 and 32, one pass of one
+                                                      interval checked cell by cell
+Short partials, sustained       partials_sustained    L = 32, P = 16, K = 16, 16 code steps at RATE
+                                                      0x4100_0000 plus a code Doppler of 2^20 (one sample
+                                                      every 19.63 cycles), then a job of 4,092 chips
+One sample a partial            partials_one          RANGE for L = 15 and for P = 17, either of which
+                                                      would leave partials of one sample
+Dump row at the FFT's last read fft_row_at_last_read  L = 40, P = 16, K = 2, 16 code steps at one sample
+                                                      every 19.63 cycles, reports popped as they arrive;
+                                                      overrun passes, and a dump row in the cycle of the
+                                                      last read of an interval (P = 16, h = 1023), which a
+                                                      bound probe counts and the test requires
 =============================== ===================== =========================================================
 
 2.1 Covergroups
