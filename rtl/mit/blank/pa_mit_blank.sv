@@ -36,25 +36,57 @@ module pa_mit_blank
     sample_t sample;
   } entry_t;
 
+  typedef struct packed {
+    logic                    enable;
+    logic                    blank_on;
+    logic                    adaptive;
+    logic [ENV_W-1:0]        threshold;
+    logic [FACTOR_W-1:0]     factor;
+    logic [ENV_W-1:0]        mean_start;
+    logic [MEAN_SHIFT_W-1:0] mean_shift;
+    logic [HOLD_W-1:0]       hold;
+    logic [RUN_W-1:0]        run_limit;
+  } input_cfg_t;
+
   // --------------------------------------------------------------------------
   // Input side settings
   // --------------------------------------------------------------------------
   // An immediate load waits for the next sample to reach the input, since the
-  // samples already taken finish their decisions with the old settings.
-  logic                    in_blank_on;
-  logic                    in_adaptive;
-  logic [       ENV_W-1:0] in_threshold;
-  logic [    FACTOR_W-1:0] in_factor;
-  logic [MEAN_SHIFT_W-1:0] in_mean_shift;
-  logic [      HOLD_W-1:0] in_hold;
-  logic [       RUN_W-1:0] in_run_limit;
-  logic                    in_enable;
-  logic                    load_waiting;
-  logic                    take_in;
-  logic                    restart_in;
+  // samples already taken finish their decisions with the old settings. The
+  // load keeps its own copy of the settings, because a later APPLY can change
+  // the pending settings by the cycle in which that sample arrives.
+  logic                          in_blank_on;
+  logic                          in_adaptive;
+  logic       [       ENV_W-1:0] in_threshold;
+  logic       [    FACTOR_W-1:0] in_factor;
+  logic       [MEAN_SHIFT_W-1:0] in_mean_shift;
+  logic       [      HOLD_W-1:0] in_hold;
+  logic       [       RUN_W-1:0] in_run_limit;
+  logic                          in_enable;
+  logic                          load_waiting;
+  logic                          take_mark;
+  logic                          take_in;
+  logic                          restart_in;
+  input_cfg_t                    pending_in;
+  input_cfg_t                    waiting_in;
+  input_cfg_t                    take_cfg;
 
-  assign take_in    = in_stream.valid && !unit.load && (in_stream.apply || load_waiting);
-  assign restart_in = take_in && (load_waiting || !in_enable || !unit.port_enable);
+  assign pending_in = '{
+          enable: unit.port_enable,
+          blank_on: unit.cfg.enable,
+          adaptive: unit.cfg.adaptive,
+          threshold: unit.cfg.threshold,
+          factor: unit.cfg.factor,
+          mean_start: unit.cfg.mean_start,
+          mean_shift: unit.cfg.mean_shift,
+          hold: unit.cfg.hold,
+          run_limit: unit.cfg.run_limit
+      };
+
+  assign take_mark = in_stream.valid && in_stream.apply && !unit.load;
+  assign take_in = take_mark || (in_stream.valid && load_waiting);
+  assign take_cfg = take_mark ? pending_in : waiting_in;
+  assign restart_in = take_in && (load_waiting || !in_enable || !take_cfg.enable);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,19 +99,21 @@ module pa_mit_blank
       in_run_limit  <= '0;
       in_enable     <= 1'b0;
       load_waiting  <= 1'b0;
+      waiting_in    <= '0;
     end else begin
       if (take_in) begin
-        in_blank_on   <= unit.cfg.enable;
-        in_adaptive   <= unit.cfg.adaptive;
-        in_threshold  <= unit.cfg.threshold;
-        in_factor     <= unit.cfg.factor;
-        in_mean_shift <= unit.cfg.mean_shift;
-        in_hold       <= unit.cfg.hold;
-        in_run_limit  <= unit.cfg.run_limit;
-        in_enable     <= unit.port_enable;
+        in_blank_on   <= take_cfg.blank_on;
+        in_adaptive   <= take_cfg.adaptive;
+        in_threshold  <= take_cfg.threshold;
+        in_factor     <= take_cfg.factor;
+        in_mean_shift <= take_cfg.mean_shift;
+        in_hold       <= take_cfg.hold;
+        in_run_limit  <= take_cfg.run_limit;
+        in_enable     <= take_cfg.enable;
       end
       if (unit.load) begin
         load_waiting <= 1'b1;
+        waiting_in   <= pending_in;
       end else if (take_in) begin
         load_waiting <= 1'b0;
       end
@@ -101,7 +135,7 @@ module pa_mit_blank
       .sample_i    (in_stream.i),
       .sample_q    (in_stream.q),
       .restart     (restart_in),
-      .mean_start  (unit.cfg.mean_start),
+      .mean_start  (take_cfg.mean_start),
       .blank_on    (in_blank_on),
       .adaptive    (in_adaptive),
       .threshold   (in_threshold),
@@ -170,7 +204,7 @@ module pa_mit_blank
       empty_pipe     <= {empty_pipe[LAST-1:1], empty_in} | {LAST{unit.load}};
       real_pipe      <= {real_pipe[LAST-1:1], real_in};
       window_in_pipe <= {window_in_pipe[LAST-1:1], in_stream.valid && in_stream.window};
-      enable_in_pipe <= {enable_in_pipe[2:1], take_in ? unit.port_enable : in_enable};
+      enable_in_pipe <= {enable_in_pipe[2:1], take_in ? take_cfg.enable : in_enable};
     end
   end
 
