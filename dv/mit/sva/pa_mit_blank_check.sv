@@ -22,7 +22,17 @@ module pa_mit_blank_check
     input logic              out_enable,
     input logic [ PRE_W-1:0] out_pre,
     input logic [HOLD_W-1:0] out_hold,
-    input logic              restart_out
+    input logic              restart_out,
+
+    input logic                    restart_in,
+    input logic                    in_enable,
+    input logic                    in_blank_on,
+    input logic                    in_adaptive,
+    input logic [       ENV_W-1:0] in_threshold,
+    input logic [    FACTOR_W-1:0] in_factor,
+    input logic [MEAN_SHIFT_W-1:0] in_mean_shift,
+    input logic [      HOLD_W-1:0] in_hold,
+    input logic [       RUN_W-1:0] in_run_limit
 );
 
   // --------------------------------------------------------------------------
@@ -45,6 +55,64 @@ module pa_mit_blank_check
   assert property (strobe_spacing);
   assert property (output_follows_input);
   assert property (output_has_input);
+
+  // --------------------------------------------------------------------------
+  // Immediate load at the input side
+  // --------------------------------------------------------------------------
+  // The first sample to arrive after a load strobe restarts the input side
+  // with the settings of that strobe, even when a new strobe comes with it.
+  // A sample that carries an apply mark takes the mark's settings instead.
+  logic              load_seen;
+  logic              load_enable;
+  logic              load_taken;
+  logic              settings_due;
+  logic              due_enable;
+  logic              settings_match;
+  pa_mit_blank_cfg_t load_cfg;
+  pa_mit_blank_cfg_t due_cfg;
+
+  assign load_taken = load_seen && in_stream.valid && !in_stream.apply;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_seen    <= 1'b0;
+      settings_due <= 1'b0;
+    end else begin
+      if (unit.load) begin
+        load_seen <= 1'b1;
+      end else if (in_stream.valid) begin
+        load_seen <= 1'b0;
+      end
+      settings_due <= load_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit.load) begin
+      load_cfg    <= unit.cfg;
+      load_enable <= unit.port_enable;
+    end
+    if (load_taken) begin
+      due_cfg    <= load_cfg;
+      due_enable <= load_enable;
+    end
+  end
+
+  assign settings_match = in_enable == due_enable && in_blank_on == due_cfg.enable
+                       && in_adaptive == due_cfg.adaptive && in_threshold == due_cfg.threshold
+                       && in_factor == due_cfg.factor && in_mean_shift == due_cfg.mean_shift
+                       && in_hold == due_cfg.hold && in_run_limit == due_cfg.run_limit;
+
+  property waiting_load_restarts;
+    @(posedge clk) disable iff (!rst_n) load_seen && in_stream.valid |-> restart_in;
+  endproperty
+
+  property waiting_load_settings;
+    @(posedge clk) disable iff (!rst_n) settings_due |-> settings_match;
+  endproperty
+
+  assert property (waiting_load_restarts);
+  assert property (waiting_load_settings);
 
   // --------------------------------------------------------------------------
   // Shadow of the blank rule
