@@ -54,11 +54,13 @@ class pa_mit_tb_blank;
   int                                  out_gap;
   bit                                  out_blanked;
 
-  // ---- Immediate load of the input side, waiting for the first sample ----
-  bit                                  load_waiting;
-  longint                              load_cycle;
-  pa_mit_blank_cfg_t                   load_cfg;
-  bit                                  load_enable;
+  // ---- Immediate loads of the input side, waiting for their first sample ----
+  // A second IMMEDIATE APPLY can come before the sample n of the first has
+  // been decided, and that sample still takes the first one's settings, so
+  // the loads wait in order.
+  longint                              load_cycles  [$];
+  pa_mit_blank_cfg_t                   load_cfgs    [$];
+  bit                                  load_enables [$];
 
   // ---- Window figures ----
   pa_mit_blank_fig_t                   figures;
@@ -71,8 +73,9 @@ class pa_mit_tb_blank;
     input_copy   = '0;
     newest       = 0;
     run_ended    = 0;
-    load_waiting = 0;
-    load_cycle   = -1;
+    load_cycles.delete();
+    load_cfgs.delete();
+    load_enables.delete();
     foreach (line[k]) line[k] = '{default: 0};
     load_input(cfg, 0, 1);
     load_output(cfg, 0, 1);
@@ -144,10 +147,9 @@ class pa_mit_tb_blank;
   function void load_immediate(pa_mit_blank_cfg_t cfg, bit enable, longint cycle);
     load_output(cfg, enable, 1);
     empty_line();
-    load_waiting = 1;
-    load_cycle   = cycle;
-    load_cfg     = cfg;
-    load_enable  = enable;
+    load_cycles.push_back(cycle);
+    load_cfgs.push_back(cfg);
+    load_enables.push_back(enable);
   endfunction
 
   // ---- Input side ----
@@ -157,12 +159,13 @@ class pa_mit_tb_blank;
                            bit pending_enable, longint entry = 0);
     bit over = 0;
     bit effective = 0;
-    bit before_load = load_waiting && entry <= load_cycle;
+    bit before_load;
     run_ended = 0;
-    if (load_waiting && !before_load) begin
-      load_waiting = 0;
-      load_input(load_cfg, load_enable, 1);
+    while (load_cycles.size() > 0 && load_cycles[0] < entry) begin
+      void'(load_cycles.pop_front());
+      load_input(load_cfgs.pop_front(), load_enables.pop_front(), 1);
     end
+    before_load = load_cycles.size() > 0;
     if (entering.apply && !before_load) load_input(pending_cfg, pending_enable, 0);
     if (!entering.empty && enable_in) begin
       int env = envelope(entering.i, entering.q);
