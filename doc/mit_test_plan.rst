@@ -86,6 +86,11 @@ apply_busy          APPLYs refused through the whole BUSY time, staging while
                     BUSY, BUSY held while strobes pause
 immediate_stopped   IMMEDIATE APPLY while strobes are stopped with an apply mark
                     in flight, then with an apply and a window mark in flight
+immediate_pair      Two IMMEDIATE APPLYs of threshold 250 over threshold 150 on
+                    port 0, zero except samples N - 1 to N + 1 of powers 10,000,
+                    40,000 and 90,000: the first completes two or three cycles
+                    before strobe N and the second in its cycle, or both one
+                    strobe later, with port 0 enabled and disabled before them
 rate                Strobes 1 to 4 cycles after an accepted one, random spacing
                     with 20% early strobes, irregular spacing
 reset               Reset with an apply and a window mark in flight, with a read
@@ -161,6 +166,8 @@ APPLY in the cycle of a strobe and in the cycle before       ``apply_edges``
 APPLY refused while BUSY                                     ``apply_busy``, ``errors``
 IMMEDIATE APPLY with strobes stopped and a mark in flight    ``immediate_stopped``
 (MR-5)
+Second IMMEDIATE APPLY in the cycle of the first one's       ``immediate_pair``
+sample n
 P and s changed on a running port with a locked stage        ``change_p_s``
 Window end while the host reads snapshots, torn reads (MR-4) ``snapshot_reads``
 Updates scaled back at the abs(z)^2 bound, s = 5 and 7       ``z_bound``

@@ -499,6 +499,74 @@ task automatic test_immediate_stopped(pa_mit_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// immediate_pair: two IMMEDIATE APPLYs around the strobe of one sample n
+// ----------------------------------------------------------------------------
+// Port 0 is zero except samples N - 1, N and N + 1, of envelopes 100, 200 and
+// 300 (powers 10,000, 40,000 and 90,000). Settings A (threshold 150) are in
+// force and B (threshold 250) is staged. The first IMMEDIATE APPLY makes N
+// its sample n, and a second one with B completes in the cycle of strobe N,
+// so that its own n is N + 1. With `later` set, both come one strobe later.
+// Two APB writes complete at least two cycles apart, so the first APPLY
+// leads strobe N by two or three cycles.
+task automatic immediate_pair_case(pa_mit_tb_env env, int lead, bit later, bit a_enabled);
+  localparam int ENVELOPES[3] = '{100, 200, 300};
+  pa_mit_tb_array_source        source;
+  pa_mit_tb_snapshot            snapshot;
+  pa_mit_port_cfg_t             settings_a = plain_settings();
+  pa_mit_port_cfg_t             settings_b = plain_settings();
+  longint                       window = longint'(1) << MIN_WINDOW;
+  longint                       target;
+  longint                       count;
+  longint                       first_cycle;
+  bit                           accepted;
+  bit                    [31:0] value;
+
+  set_fixed_blanking(settings_a, 150, 0, 0);
+  set_fixed_blanking(settings_b, 250, 0, 0);
+  settings_a.enable = a_enabled;
+  env.host.configure(0, settings_a, 1);
+  env.host.stage(0, settings_b);
+
+  // Strobe N lies well inside a window
+  env.wait_count((env.accepted | (window - 1)) + 1 + 200);
+  env.plan_strobe(40, target, count);
+  source = new(count - 1);
+  foreach (ENVELOPES[s]) source.push(0, ENVELOPES[s], 0);
+  env.source = source;
+
+  first_cycle = later ? target : target - lead;
+  env.host.apply_at(0, first_cycle, 1, accepted);
+  if (!accepted) pa_tb_log::error("first IMMEDIATE APPLY refused");
+  env.host.apply_at(0, first_cycle + (later ? STROBE_SPACING : lead), 1, accepted);
+  if (!accepted) pa_tb_log::error("second IMMEDIATE APPLY refused");
+  env.host.read_port(0, PORT_APPLIED_AT, value);
+  check_marked(value, count + 1 + later);
+
+  // The input figures of the window of sample N
+  env.wait_count((count | (window - 1)) + DELAY_SAMPLES + 40);
+  env.host.read_full_snapshot(0, snapshot);
+  pa_tb_log::info($sformatf(
+                  "N = %0d, first APPLY %0d cycles before strobe N%s, A %s: OVER %0d FULL_SCALE %0d IN_POWER %0d",
+                  count, target - first_cycle, later ? " (one strobe later)" : "",
+                  a_enabled ? "enabled" : "disabled", snapshot.value(SNAP_OVER),
+                  snapshot.value(SNAP_FULL_SCALE), {snapshot.value(SNAP_IN_POWER_HI),
+                                                    snapshot.value(SNAP_IN_POWER_LO)}));
+  env.source = new();
+  env.wait_strobes(DELAY_SAMPLES + 10);
+endtask
+
+task automatic test_immediate_pair(pa_mit_tb_env env);
+  begin_test(env, 400000);
+  configure_both(env, plain_settings());
+  env.wait_strobes(20);
+  for (int a_enabled = 1; a_enabled >= 0; a_enabled--) begin
+    for (int lead = 2; lead <= 3; lead++) immediate_pair_case(env, lead, 0, a_enabled);
+    immediate_pair_case(env, 0, 1, a_enabled);
+  end
+  env.drain();
+endtask
+
+// ----------------------------------------------------------------------------
 // rate: strobes closer than five cycles in mid-traffic
 // ----------------------------------------------------------------------------
 task automatic test_rate(pa_mit_tb_env env);

@@ -804,6 +804,7 @@ task automatic run_named_test(pa_mit_tb_env env, string name, output bit found);
     "apply_edges":        test_apply_edges(env);
     "apply_busy":         test_apply_busy(env);
     "immediate_stopped":  test_immediate_stopped(env);
+    "immediate_pair":     test_immediate_pair(env);
     "rate":               test_rate(env);
     "reset":              test_reset(env);
     "status_clear":       test_status_clear(env);
