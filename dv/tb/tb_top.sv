@@ -104,6 +104,7 @@ module tb_top
   `include "pa_tb_tests_more.svh"
   `include "pa_tb_corners.svh"
   `include "pa_tb_detect.svh"
+  `include "pa_tb_limits.svh"
 
   // ---- Test selection ----
   initial begin
@@ -151,6 +152,13 @@ module tb_top
       "reset_each_build":  test_reset_each_build();
       "tiered_e1":         test_tiered_e1();
       "boc_side_peaks":    test_boc_side_peaks();
+      "reset_held_access": test_reset_held_access();
+      "partials_one":      test_partials_one();
+      "partials_two":      test_partials_two();
+      "partials_two_half": test_partials_two_half();
+      "partials_four":     test_partials_four();
+      "partials_sustained": test_partials_sustained();
+      "fft_row_at_last_read": test_fft_row_at_last_read();
       "detect_trial":      test_detect_trial();
       default:             pa_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
