@@ -92,11 +92,11 @@ first strobe after reset has index 0.
 Blanking is enabled per port by BLANK_CFG.ENABLE. A sample triggers when
 ``|I| + |Q| >= THRESHOLD`` (``|-8|`` is 8). A triggering sample and the HOLD
 samples that follow it are blanked, and a trigger during the hold restarts it.
-A blanked sample enters the wipe-off as I = Q = 0. Clearing ENABLE also ends
-a hold in progress. BLANK_COUNT counts blanked
-samples from reset and wraps at 2^32. Settings written while samples flow take
-effect within four strobes. In the minimal build blanking is absent, and
-BLANK_CFG and BLANK_COUNT read as zero.
+A hold runs for the HOLD in force at its trigger. A blanked sample enters the
+wipe-off as I = Q = 0. Clearing ENABLE also ends a hold in progress.
+BLANK_COUNT counts blanked samples from reset and wraps at 2^32. Settings
+written while samples flow take effect within four strobes. In the minimal
+build blanking is absent, and BLANK_CFG and BLANK_COUNT read as zero.
 
 3.3 Carrier wipe-off
 --------------------
@@ -304,15 +304,17 @@ Address         Name             Type Description
 4.1 Bus behaviour
 -----------------
 
-Every register resets to zero except ID. Writes complete with no wait state
-and reads with one (pready is low in the first access cycle). Address bits 1:0
-are ignored, and a write to a read-only register is ignored without an error. pslverr is valid with pready and marks a refused access.
-A refused write changes nothing, and a refused read returns zero. Read-write
-registers honour pstrb byte by byte. A command in CMD or ABORT acts only when
-byte 0 is strobed. A code buffer write must strobe all four bytes. Reading a
-write-only register returns zero. An address outside the map, including the gaps
-inside a port's block, is refused with error code ADDRESS. A partial write to a
-code buffer that is in use is refused with CODE_BUSY. Every refusal writes its code into ERROR and sets
+Every register resets to zero except ID. Writes complete with no wait state and
+reads with one (pready is low in the first access cycle). Address bits 1:0 are
+ignored, and a write to a read-only register is ignored without an error.
+pslverr is valid with pready and marks a refused access. A refused write
+changes nothing, and a refused read returns zero. Read-write registers honour
+pstrb byte by byte. A command in CMD or ABORT acts only when byte 0 is strobed.
+A code buffer write must strobe all four bytes. Reading a write-only register
+returns zero. Bits that no table names read as zero and ignore writes. An
+address outside the map, including the gaps inside a port's block, is refused
+with error code ADDRESS. A partial write to a code buffer that is in use is
+refused with CODE_BUSY. Every refusal writes its code into ERROR and sets
 IRQ_STATUS.ERROR.
 
 4.2 Global registers
@@ -336,9 +338,11 @@ ABORT        2:0     SEQ: sequence number of the job to abort
 STATUS       2:0     QUEUED, jobs in the queue (0 to 4)
 STATUS       7:4     RESULTS, reports in the result FIFO (0 to 8)
 STATUS       8       RUNNING, a job has started and has not reached its end
-STATUS       11:9    RUN_SEQ, sequence number of the running job
+STATUS       11:9    RUN_SEQ, sequence number of the running job, or of the last started
+                     job when none runs (0 after reset)
 STATUS       12      HELD, the running job waits for a result entry or a window
-STATUS       13      RUN_PORT, port of the running job
+STATUS       13      RUN_PORT, port of the running job, or of the last started job when
+                     none runs (0 after reset)
 STATUS       19:16   RESERVED, result entries held or reserved (0 to 8)
 STATUS       20      BUSY, the last started job still holds its buffer and bank
 IRQ_ENABLE   2:0     Enables of RESULT, JOB_DONE and ERROR
@@ -431,7 +435,9 @@ RATE is ``spc f_chip 2^PRESUM 2^32 / 81.84e6`` for the chip rate ``f_chip``,
 so a BPSK(10) code with no pre-sum takes 0x4000_0000 (20.46 Msps). A code
 Doppler of ``f_c`` chips per second adds ``spc f_c 2^PRESUM 2^32 / 81.84e6``.
 The rate limit keeps the resampled rate at or below one sample every 19.6
-cycles, which the filter sustains.
+cycles, which the filter sustains. Every word ``W_d`` of a job must be at least
+1, that is, ``RATE + CDOPP_START + d CDOPP_STEP`` must not reach zero or wrap
+below it, and a job that breaks this is outside the specification.
 
 6 Jobs
 ======
@@ -467,7 +473,8 @@ Every pass ends in one report, and reports leave in the order of their passes.
 The last pass of a job has LAST set. A job that is aborted ends instead with an
 aborted report with LAST and ABORTED set, after the reports of its earlier
 passes. The report of a pass is in the result FIFO within 20,000 cycles of the
-strobe of the pass's last selection.
+strobe of the pass's last selection. An aborted report is in the result FIFO
+within 20,000 cycles of the strobe of its end token.
 
 6.3 Result entries
 ------------------
@@ -479,19 +486,19 @@ that have started, and POP frees one. No report is ever dropped.
 6.4 Waiting pass
 ----------------
 
-The window of a job's next pass is loaded while the pass before it runs. At
-the selection that ends a pass, the next pass of the job starts with the
-following selection if an entry can be reserved and its window has been
-loaded. Otherwise the pass waits (STATUS.HELD) and the job's selections go on
-unused. When an entry becomes free it is reserved, and a window load is started
-for the next interval boundary. The pass starts at the first targeted
-boundary at which that window is ready. After each missed target the next
-target lies 2, 4, and so on up to 64 intervals ahead, so that intervals
-shorter than a window load, which takes at most 1,200 cycles, cannot hold the
-pass forever. The waiting pass keeps its
-code offset and Doppler step, and its replica follows ``r = n + E_c + h`` at
-its real ``n``, so the secondary chip advances with the skipped periods. The
-report's START gives the pass's first selection.
+The window of a job's next pass is loaded while the pass before it runs. At the
+selection that ends a pass, the next pass of the job starts with the following
+selection if an entry can be reserved and its window has been loaded. Otherwise
+the pass waits (STATUS.HELD) and the job's selections go on unused. An entry
+that is free at that selection, or that becomes free later, is reserved, and a
+window load is started for the next interval boundary. The pass starts at the
+first targeted boundary at which that window is ready. After each missed target
+the next target lies 2, 4, and so on up to 64 intervals ahead, so that
+intervals shorter than a window load, which takes at most 1,200 cycles, cannot
+hold the pass forever. The waiting pass keeps its code offset and Doppler step,
+and its replica follows ``r = n + E_c + h`` at its real ``n``, so the secondary
+chip advances with the skipped periods. The report's START gives the pass's
+first selection.
 
 6.5 Abort
 ---------
@@ -541,11 +548,12 @@ RESULT4-7 15:0    VALUE       Peak value, peaks 0 to 3 in descending order
 RESULT4-7 25:16   HYP         Peak hypothesis
 RESULT4-7 29:26   BIN         Peak bin
 RESULT8   31:0    NOISE       Sum of all cells of the pass
-RESULT9   31:0    BLANKED     Blanked samples of the port after the first selection of
-                              the pass, up to and including its last selection
+RESULT9   31:0    BLANKED     Blanked samples of the port with input index above START,
+                              up to and including the pass's last selection
 ========= ======= =========== ========================================================
 
-An aborted or overrun report has no peaks and a zero NOISE.
+An aborted or overrun report has no peaks and a zero NOISE. The saturation
+flags of an aborted or overrun report, and OVERRUN of an aborted one, are free.
 
 8 Errors and collisions
 =======================
@@ -581,9 +589,9 @@ Where two requests meet on one resource, the outcome is as follows.
   refused with ABORT_SEQ and the job ends normally. pslverr tells the host
   which.
 * An abort of a waiting job is accepted, and its end token waits for an entry.
-* A pop in the cycle in which a report enters the FIFO pops the old head, and
-  is refused if the FIFO was empty, because the new report could not yet be
-  read.
+* A report enters the FIFO in the first cycle in which STATUS.RESULTS and
+  IRQ_STATUS.RESULT count it. A pop in that cycle pops the old head, and is
+  refused if the FIFO was empty, because the new report could not yet be read.
 * A write of IRQ_STATUS in the cycle in which the same bit is set leaves it
   set.
 

@@ -409,25 +409,17 @@ is proved at the full width (``doc/coverage.rst``, section 4).
 The testbench takes the following readings where the specification leaves a
 choice.
 
-* BLANKED counts blanked samples with index above START and up to the last
-  selection, as a difference of BLANK_COUNT values would.
 * ACC_SAT, DUMP_CLIP and NC_SAT are set when a clamp changes a value. A sum
   that reaches a limit exactly sets no flag.
 * Blanking settings apply in the model from the next strobe after the write.
   Tests change them only on quiet samples, because the specification allows
   four strobes.
-* Registers whose reset value is not given (IRQ_ENABLE, BLANK_CFG, NTAPS) are
-  expected to reset to zero. Bits outside the fields of the staging registers
-  are not checked.
 * An aborted report's START is checked to lie within one selection spacing of
   the abort, not at an exact index, and at most one index before the strobe
   that precedes the abort, since a selection is scheduled up to four cycles
   after its strobe.
 * The cycle of a selection is the cycle of the strobe that completes its
   group, since no other cycle of it is visible at the ports.
-* A report enters the result FIFO in the cycle of the FIFO write on the result
-  interface, and JOB_DONE is set in that same cycle.
-* The saturation flags of an overrun report are not checked.
 * A satellite lies at the hypothesis whose replica sample holds its code
   phase at resampled sample 0, that is the whole part of the position that
   the plant's geometry gives (section 1.3). A band-limited correlation peak is
@@ -447,12 +439,13 @@ choice.
 The detection and implementation-loss targets are measured over 40 seeded
 trials by their own make target (``make targets``), which continuous
 integration runs after the test list. The following items have no test: the
-port-level cycle of a job's start (the collision
-sweeps time it from the start command, which may lag it by one cycle), and a
-refused access in the same cycle as a write of IRQ_STATUS.ERROR, which one host
-cannot make. The latest start of a job that follows a job whose report was
-popped unread (the pop sweeps of ``collisions``) is not checked, because that
-job's last selection is unknown, and a later pass that waits for its window
-alone, with an entry free, is checked only for starting at an interval
-boundary. Every run of the test list starts the design from random register
-and memory values drawn from its seed.
+port-level cycle of a job's start (the collision sweeps time it from the start
+command, which may lag it by one cycle), and a refused access in the same cycle
+as a write of IRQ_STATUS.ERROR, which one host cannot make. Bits that no
+register table names are not checked after a write, because smoke_regs compares
+the staging registers through their field masks. The latest start of a job that
+follows a job whose report was popped unread (the pop sweeps of ``collisions``)
+is not checked, because that job's last selection is unknown, and a later pass
+that waits for its window alone, with an entry free, is checked only for
+starting at an interval boundary. Every run of the test list starts the design
+from random register and memory values drawn from its seed.
