@@ -266,7 +266,8 @@ A load changes the state of each side as follows:
   threshold, factor, H or L acts on a running port without a transient.
 
 An IMMEDIATE APPLY loads the output side at once, and the input side at
-sample ``n``.
+sample ``n``. When an APPLY marks sample ``n`` of an IMMEDIATE APPLY, sample
+``n`` is decided with the APPLY's settings, from their start values.
 
 3.6 Window figures
 ------------------
@@ -693,8 +694,8 @@ gain to 1,023.
 The sum and the count restart with the next sample. The new gain is in force
 from the second sample after the one that ended the period, whatever that
 sample's flags, so the sample right after it is still scaled with the old
-gain. A load of settings (section 5.4) that reaches the requantizer before a
-new gain is in force drops it.
+gain. A load of settings (section 5.4) that reaches the requantizer with or
+before the sample from which a new gain is in force drops it.
 
 In HOLD and SET modes the loop does not run.
 
