@@ -83,9 +83,9 @@ reset is the only one.
 ---------------------------------
 
 A strobe is accepted when no strobe was accepted in the four cycles before
-it. A strobe less than five cycles after the last accepted one is ignored,
-its samples are dropped and IRQ_STATUS.RATE is set. The first strobe after
-reset is always accepted.
+it. A strobe less than five cycles after the last accepted one is ignored and
+its samples are dropped. IRQ_STATUS.RATE is raised in the cycle after the
+ignored strobe. The first strobe after reset is always accepted.
 
 Accepted strobes are numbered from 0, the first after reset, modulo 2^32. The
 number of a strobe is the sample index ``n`` of both its samples. The sample
@@ -435,10 +435,11 @@ The FIFO holds 128 records. The host reads the head record through the
 16-word RECORD window and drops it with a write to POP. The records of one
 channel leave in sequence order, and every record of an interval whose last
 sample lies in block ``b`` leaves before any record of block ``b + 1``. Their
-order within a block is free. A record that finds the FIFO full is dropped,
-the channel's bit in LOST is set and IRQ_STATUS.OVERFLOW is set. A POP that
-completes in the cycle in which a record arrives at a full FIFO frees its entry
-first, so that record is kept.
+order within a block is free. A record that finds the FIFO full is dropped. A
+dropped record sets its LOST bit in its own cycle and raises
+IRQ_STATUS.OVERFLOW in the cycle after it. A POP that completes in the cycle
+in which a record arrives at a full FIFO frees its entry first, so that record
+is kept.
 
 7 Registers
 ===========
