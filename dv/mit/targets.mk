@@ -5,8 +5,7 @@
 # Each trial runs twice on the same seed, with the block set for mitigation
 # and bypassed, and keeps its output samples, the plant's reference samples
 # and its signals. scripts/mit_targets.py judges every folder against the
-# limits. The CPU seconds of each run go to cpu.txt beside its log. A trial
-# runs without assertions, which every test runs on the same RTL.
+# limits. The CPU seconds of each run go to cpu.txt beside its log.
 MIT_TARGET_DIR    := $(BUILD_DIR)/targets/mit
 MIT_TARGET_SEED   := 1
 MIT_TARGET_LIST   := $(call tb_list,mit)
@@ -21,7 +20,7 @@ define mit_trial
 	@$(call require_files,$(MIT_TARGET_LIST))
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@TIMEFORMAT='%3U %3S'; \
-	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(MIT_TARGET_LIST),tb_mit,$(1),$(MIT_TARGET_SEED),,$(TB_DUT_mit)) $(NO_ASSERTIONS) \
+	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(MIT_TARGET_LIST),tb_mit,$(1),$(MIT_TARGET_SEED),,$(TB_DUT_mit)) \
 	    +TRIAL_DIR=$(@D) $(2) > $(@D)/sim.log 2>&1; } 2> $(@D)/cpu.txt && grep -Eq '$(PASS_PATTERN)' $(@D)/sim.log; then \
 	  echo pass > $@; else echo fail > $@; fi
 	@echo "$$(cat $@)  mit $(notdir $(@D)), $$(awk '{ print $$1 + $$2 }' $(@D)/cpu.txt) s CPU"

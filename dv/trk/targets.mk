@@ -6,8 +6,7 @@
 # keeps its samples and records. closed_loop judges lock itself and keeps
 # its figures. scripts/trk_targets.py judges every folder against the
 # limits. The longest trials are listed first, so that parallel jobs
-# finish close together. A trial runs without assertions, which every test
-# runs on the same RTL.
+# finish close together.
 TRK_TARGET_DIR    := $(BUILD_DIR)/targets/trk
 TRK_TARGET_SEED   := 1
 TRK_TARGET_LIST   := $(call tb_list,trk)
@@ -22,7 +21,7 @@ define trk_trial
 	@$(call require_files,$(TRK_TARGET_LIST))
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@start=$$(date +%s); TIMEFORMAT='%3U %3S'; \
-	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(TRK_TARGET_LIST),tb_trk,$(1),$(TRK_TARGET_SEED),,$(TB_DUT_trk)) $(NO_ASSERTIONS) \
+	if { time timeout $(TEST_TIMEOUT) $(call sim_command,$(TRK_TARGET_LIST),tb_trk,$(1),$(TRK_TARGET_SEED),,$(TB_DUT_trk)) \
 	    +TRIAL_DIR=$(@D) $(2) > $(@D)/sim.log 2>&1; } 2> $(@D)/cpu.txt && grep -Eq '$(PASS_PATTERN)' $(@D)/sim.log; then \
 	  echo pass > $@; else echo fail > $@; fi; \
 	echo $$(( $$(date +%s) - start )) > $(@D)/time.txt
