@@ -30,11 +30,6 @@ sim_command = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(4) +TEST=$(3) +SEED=$
               $(if $(6),--two-state=random:$(4) --two-state-module $(6)) \
               $(if $(STOP_AT_FIRST_ERROR),--stop-after-errors 1)
 
-# The target trials measure figures and leave out the assertions, which every
-# test runs on the same RTL. A detection trial of the acquisition engine then
-# took 20.7 s instead of 33.0 s, with the same output files.
-NO_ASSERTIONS := --no-assert
-
 # $(call gl_sim_command,FILE_LIST,NETLIST,CELL_MODELS,TOP,TEST,SEED,PARAMETERS)
 # A synthesized netlist runs in four states from unknown values, with the
 # cell models' timing paths and checks left out. The cell models carry a
