@@ -136,9 +136,12 @@ Item Subject                                    Status and reason
                                                 against the aim of 80 minutes and the two hours after which
                                                 CI stops, and on eight cores in 21 minutes with 9,911 s,
                                                 against the aim of 30, with the mitigation front end's
-                                                checks included (``tools/README.rst``, section 6). The
-                                                run of release 1.0 held to two cores was not run to the
-                                                end.
+                                                checks included (Pasilla tools, section 6). The target
+                                                trials of those runs had their assertions off. With them
+                                                on, the trials took 1,147 s more CPU, and the runs are
+                                                estimated at about 72 and 24 minutes, not yet measured.
+                                                The run of release 1.0 held to two cores was not run to
+                                                the end.
 12   Coverage runs left out                     The tracker's tests long_interval and acc_saturation
                                                 simulate 13 million cycles each and are left out of the
                                                 coverage runs (``COVERAGE_SKIP`` in ``dv/trk/tests.mk``),

@@ -284,7 +284,7 @@ the simulator, with assertions on. The tests of `KNOWN_FAILURES` are
 reported apart and listed in the known issues. It runs the 40 detection and
 implementation-loss trials of the acquisition engine, the tracker's loss,
 combining-gain and closed-loop trials and the mitigation front end's SNR
-trials, all without assertions, checks the three elaborated designs for
+trials, also with assertions on, checks the three elaborated designs for
 latches, loops and undriven or multiply driven nets, runs the proofs of
 `formal/`, measures the line and branch coverage of each block and runs the
 mutants of `dv/mutants/mutants.tsv`, `dv/trk/mutants/mutants.tsv` and
