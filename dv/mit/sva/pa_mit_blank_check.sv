@@ -36,10 +36,20 @@ module pa_mit_blank_check
     @(posedge clk) disable iff (!rst_n) in_stream.valid |-> ##BLANK_LATENCY out_stream.valid;
   endproperty
 
+  // Input strobes are kept in flops cleared by reset, because a reset drops
+  // the samples inside the unit and a $past would still see them.
+  logic [BLANK_LATENCY-1:0] in_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= {in_valid_q[BLANK_LATENCY-2:0], in_stream.valid};
+    end
+  end
+
   property output_has_input;
-    @(posedge clk) disable iff (!rst_n) out_stream.valid |-> $past(
-        in_stream.valid, BLANK_LATENCY
-    );
+    @(posedge clk) disable iff (!rst_n) out_stream.valid |-> in_valid_q[BLANK_LATENCY-1];
   endproperty
 
   assert property (strobe_spacing);

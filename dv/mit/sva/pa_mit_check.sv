@@ -82,9 +82,20 @@ module pa_mit_check
   // One output per accepted strobe, D cycles later
   // --------------------------------------------------------------------------
   // A reset inside the D cycles drops the strobe's output, and its cycles
-  // count as cycles without a strobe.
+  // count as cycles without a strobe. The strobes are therefore kept in
+  // flops cleared by reset rather than looked up with $past.
+  logic [OUTPUT_DELAY-1:0] strobes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobes_q <= '0;
+    end else begin
+      strobes_q <= {strobes_q[OUTPUT_DELAY-2:0], expected_accept};
+    end
+  end
+
   a_output_of_strobe :
-  assert property (out_valid |-> $past(expected_accept, OUTPUT_DELAY));
+  assert property (out_valid |-> strobes_q[OUTPUT_DELAY-1]);
   a_strobe_gives_output :
   assert property (expected_accept |-> ##OUTPUT_DELAY out_valid);
   a_chains_together :
@@ -163,11 +174,30 @@ module pa_mit_check
     a_apply_arrives :
     assert property (apply_due_q[END_DELAY-1] |-> end_valid[p] && end_apply[p]);
 
-    // Busy ends the cycle after the marked sample's output leaves the pins
+    // Busy ends the cycle after the marked sample's output leaves the pins.
+    // An immediate apply may clear it earlier, from its load cycle, which
+    // a_load_after_change checks.
     a_busy_to_exit :
-    assert property (end_valid[p] && end_apply[p] |-> busy[p] ##1 busy[p] ##1 !busy[p]);
+    assert property (end_valid[p] && end_apply[p] && !load[p] |->
+        busy[p] ##1 (busy[p] || load[p]) ##1 !busy[p]);
+
+    // Busy and the exits are kept in flops cleared by reset, so that a reset
+    // of one cycle, which clears busy in the cycle after it, is no fall.
+    logic       busy_q;
+    logic [1:0] exit_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        busy_q <= 1'b0;
+        exit_q <= '0;
+      end else begin
+        busy_q <= busy[p];
+        exit_q <= {exit_q[0], end_valid[p] && end_apply[p]};
+      end
+    end
+
     a_busy_ends_at_exit :
-    assert property ($fell(busy[p]) && !load[p] |-> $past(end_valid[p] && end_apply[p], 2));
+    assert property (busy_q && !busy[p] && !load[p] |-> exit_q[1]);
   end
 
   // --------------------------------------------------------------------------

@@ -66,16 +66,32 @@ module pa_mit_notch_check
     @(posedge clk) disable iff (!rst_n) in_stream.valid |-> ##NOTCH_LATENCY out_stream.valid;
   endproperty
 
+  // Input strobes, window marks and loads are kept in flops cleared by
+  // reset, because a reset drops the samples and the load inside the stage
+  // and a $past would still see them.
+  logic [NOTCH_LATENCY-1:0] in_valid_q;
+  logic [NOTCH_LATENCY-1:0] in_window_q;
+  logic [    LOAD_TO_Z-1:0] load_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q  <= '0;
+      in_window_q <= '0;
+      load_q      <= '0;
+    end else begin
+      in_valid_q  <= {in_valid_q[NOTCH_LATENCY-2:0], in_stream.valid};
+      in_window_q <= {in_window_q[NOTCH_LATENCY-2:0], in_stream.window};
+      load_q      <= {load_q[LOAD_TO_Z-2:0], unit.load};
+    end
+  end
+
   property output_has_input;
-    @(posedge clk) disable iff (!rst_n) out_stream.valid |-> $past(
-        in_stream.valid, NOTCH_LATENCY
-    );
+    @(posedge clk) disable iff (!rst_n) out_stream.valid |-> in_valid_q[NOTCH_LATENCY-1];
   endproperty
 
   property window_mark_kept;
-    @(posedge clk) disable iff (!rst_n) out_stream.valid |-> out_stream.window == $past(
-        in_stream.window, NOTCH_LATENCY
-    );
+    @(posedge clk) disable iff (!rst_n)
+      out_stream.valid |-> out_stream.window == in_window_q[NOTCH_LATENCY-1];
   endproperty
 
   property empty_output_zero;
@@ -143,9 +159,7 @@ module pa_mit_notch_check
         {z_re, z_im}
     ) |-> $past(
         valid_at[LAST]
-    ) || $past(
-        unit.load, LOAD_TO_Z
-    );
+    ) || load_q[LOAD_TO_Z-1];
   endproperty
 
   property lock_change_strobe;
