@@ -31,6 +31,18 @@ module pa_trk_comb_sva
   // --------------------------------------------------------------------------
   // Takes
   // --------------------------------------------------------------------------
+  // The lanes reset from a flop of rst_n, one cycle after the combiner
+  logic lanes_rst_n;
+  logic lanes_settled;
+  logic lanes_running;
+
+  always_ff @(posedge clk) begin
+    lanes_rst_n   <= rst_n;
+    lanes_settled <= lanes_rst_n;
+  end
+
+  assign lanes_running = rst_n && lanes_rst_n && lanes_settled;
+
   // Cycles since reset, so that no check looks back into reset
   logic [1:0] since_reset_q;
 
@@ -75,9 +87,12 @@ module pa_trk_comb_sva
     assert property (dump_valid[l] |-> wait_q[l] < WAIT_W'(TAKE_BOUND))
     else $error("lane %0d dump not taken within %0d cycles", l, TAKE_BOUND);
 
-    // Lane contract: a dump holds until its take
+    // Lane contract: a dump holds until its take. A dump can still be up in
+    // the first cycle after a reset and is then cleared untaken. The check
+    // holds off one cycle more, as in the lane checker.
     a_dump_held :
-    assert property (dump_valid[l] && !dump_take[l] |=> dump_valid[l] && $stable(dump_data[l]))
+    assert property (disable iff (!lanes_running)
+        dump_valid[l] && !dump_take[l] |=> dump_valid[l] && $stable(dump_data[l]))
     else $error("lane %0d dump changed before its take", l);
   end
 

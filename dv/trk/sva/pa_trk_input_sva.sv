@@ -121,16 +121,28 @@ module pa_trk_input_sva
   assert property (gap && !write_back |-> load_slot == '0 && load_block == '0)
   else $error("first gap does not load slot 0 of block 0");
 
+  // Full blocks are kept in flops cleared by reset, because a reset drops a
+  // block whose processing has not begun and a $past would still see it.
+  logic [PROC_OFFSET-1:0]              full_q;
+  logic [PROC_OFFSET-1:0][BLOCK_W-1:0] full_block_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_q       <= '0;
+      full_block_q <= '0;
+    end else begin
+      full_q       <= {full_q[PROC_OFFSET-2:0], full_event};
+      full_block_q <= {full_block_q[PROC_OFFSET-2:0], expected_count[COUNT_W-1:PAIR_W]};
+    end
+  end
+
   a_start_after_full :
-  assert property ($past(
-      full_event, PROC_OFFSET
-  ) |-> proc && slot == '0 && index == '0 && block == $past(
-      expected_count[COUNT_W-1:PAIR_W], PROC_OFFSET
-  ))
+  assert property (full_q[PROC_OFFSET-1] |->
+      proc && slot == '0 && index == '0 && block == full_block_q[PROC_OFFSET-1])
   else $error("block not processed PROC_OFFSET cycles after its last strobe");
 
   a_start_only_after_full :
-  assert property (proc && slot == '0 && index == '0 |-> $past(full_event, PROC_OFFSET))
+  assert property (proc && slot == '0 && index == '0 |-> full_q[PROC_OFFSET-1])
   else $error("processing started without a full block");
 
   a_index_step :

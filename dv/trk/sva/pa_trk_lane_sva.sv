@@ -8,6 +8,7 @@ module pa_trk_lane_sva
 (
     input logic clk,
     input logic rst_n,
+    input logic unit_rst_n,
 
     // Schedule
     input logic             proc,
@@ -49,7 +50,30 @@ module pa_trk_lane_sva
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The lane resets from a flop of rst_n, so its registers clear at the end
+  // of the cycle after each cycle of rst_n low, and its requests and dump
+  // can still be up in the first cycle after a reset. The flops that follow
+  // the lane's state clear with the block's reset and the lane's. The checks
+  // hold off for both and one cycle more, because the simulator may take
+  // the disable condition after the edge that updates the flop.
+  logic lane_rst_n;
+  logic lane_settled;
+  logic lane_reset;
+  logic lane_running;
+
+  always_ff @(posedge clk) begin
+    lane_rst_n   <= rst_n;
+    lane_settled <= lane_rst_n;
+  end
+
+  assign lane_reset   = !rst_n || !lane_rst_n;
+  assign lane_running = rst_n && lane_rst_n && lane_settled;
+
+  default disable iff (!lane_running);
+
+  a_lane_reset :
+  assert property (disable iff (!rst_n) unit_rst_n == lane_rst_n)
+  else $error("lane reset is not rst_n one cycle late");
 
   // Cycles after the last processing cycle by which the pipeline is empty
   localparam int DRAIN_CYCLES = 3;
@@ -86,7 +110,7 @@ module pa_trk_lane_sva
   logic closed_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (lane_reset) begin
       closed_q <= 1'b1;
     end else if (load) begin
       closed_q <= 1'b0;
@@ -113,6 +137,8 @@ module pa_trk_lane_sva
   assert property (closed_q |-> req == '0)
   else $error("fetch request between gap cycle 0 and the load");
 
+  // The grants follow the code RAM, which resets from rst_n itself and can
+  // grant a request that the lane still holds in its own reset cycle.
   logic [FETCH_LATENCY-1:0][FETCH_SOURCES-1:0] granted_q;
 
   always_ff @(posedge clk) begin
@@ -155,7 +181,7 @@ module pa_trk_lane_sva
   logic hold_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (lane_reset) begin
       hold_q <= 1'b0;
     end else if (load) begin
       hold_q <= 1'b0;
@@ -180,7 +206,7 @@ module pa_trk_lane_sva
   assign slot = channel[SLOT_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (lane_reset) begin
       seen_q        <= '0;
       next_sample_q <= '0;
     end else if (step) begin
@@ -233,7 +259,7 @@ module pa_trk_lane_sva
   logic ended_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (lane_reset) begin
       ended_q <= 1'b0;
     end else if (load) begin
       ended_q <= 1'b0;
@@ -272,6 +298,7 @@ endmodule
 bind pa_trk_lane pa_trk_lane_sva u_sva (
     .clk         (clk),
     .rst_n       (rst_n),
+    .unit_rst_n  (lane_rst_n),
     .proc        (sched.proc),
     .gap         (sched.gap),
     .gap_cycle   (sched.gap_cycle),
