@@ -65,8 +65,8 @@ GAIN reads its limit.
 =======
 
 The top-level tests are given in the following table. Each runs on seed 1,
-``rate`` and ``random_traffic`` also on seed 2, and ``s_change`` also on
-seed 3.
+``rate``, ``random_traffic`` and ``reset_one_cycle`` also on seed 2, and
+``s_change`` also on seed 3.
 
 =================== =================================================================
 Test                Stimulus
@@ -92,6 +92,11 @@ reset               Reset with an apply and a window mark in flight, with a read
                     held over the reset, resets of 8, 1 and 20 cycles, a read in
                     the first cycle after each and every register read after it,
                     strobes in every cycle around a reset
+reset_one_cycle     Resets of one cycle 100 to 400 cycles after an APPLY while
+                    BUSY is set, at each copy cycle of a window and in the load
+                    cycle of an IMMEDIATE APPLY, each with a read in the first
+                    cycle after it, and IMMEDIATE APPLYs completing one and two
+                    cycles before the output of a marked sample leaves
 status_clear        IRQ_STATUS clears completing from two cycles before to two
                     cycles after the cycle that sets WINDOW, and the same for RATE
 tone_dc_edge        A 30 dB tone at DC on port 0 and at the band edge on port 1
@@ -170,6 +175,8 @@ APPLY marking the strobe that ends a window                  ``apply_edges``
 Status clear in the cycle an event sets the bit              ``status_clear``
 Strobes less than five cycles apart in mid-traffic           ``rate``
 Reset in mid-traffic, access in the first cycle after reset  ``reset``
+Reset of one cycle while BUSY is set and during a window     ``reset_one_cycle``
+IMMEDIATE APPLY one or two cycles before a marked output     ``reset_one_cycle``
 Different P on the two ports with a common pulse (MR-6)      ``two_p``
 s changed on a locked stage in both directions (MR-7)        ``s_change``
 Start from random state                                      every test (``TB_DUT_mit``)

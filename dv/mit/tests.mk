@@ -9,6 +9,7 @@ MIT_TESTS := smoke regs errors apply_edges apply_busy immediate_stopped rate res
 
 TESTS += $(foreach test,$(MIT_TESTS),mit:$(test):1:default)
 TESTS += mit:random_traffic:2:default mit:rate:2:default
+TESTS += mit:reset_one_cycle:1:default mit:reset_one_cycle:2:default
 
 # On seed 3 a change of s from 2 to 7 on a locked stage leaves 16 saturated
 # outputs in the next 64 samples of port 1, against 1 in the 256 before it,

@@ -21,6 +21,7 @@ package pa_mit_tb_pkg;
   `include "pa_mit_tb_host.svh"
   `include "pa_mit_tb_env.svh"
   `include "pa_mit_tb_tests.svh"
+  `include "pa_mit_tb_tests_resets.svh"
   `include "pa_mit_tb_tests_signals.svh"
   `include "pa_mit_tb_tests_targets.svh"
 

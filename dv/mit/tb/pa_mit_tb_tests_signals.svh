@@ -826,6 +826,7 @@ task automatic run_named_test(pa_mit_tb_env env, string name, output bit found);
     "snapshot_reads":     test_snapshot_reads(env);
     "gain_limits":        test_gain_limits(env);
     "random_traffic":     test_random_traffic(env);
+    "reset_one_cycle":    test_reset_one_cycle(env);
     default:              found = 0;
   endcase
 endtask
