@@ -243,6 +243,11 @@ Sums driven into saturation (TR-5)                           ``acc_saturation``,
 Full-scale negative sums at every rotation (TR-6)            ``trk_comb:negative``, ``saturation``
 Code RAM write beside running channels                       ``signal_e1``, ``fetch_burst``
 Reset in mid-traffic, access in the first cycle after reset  ``reset``
+Reset of one cycle after a block's last strobe, 200 to       ``reset_one_cycle``
+1,040 cycles after it and while a POP refills the RECORD
+window, with 48 channels running and an access after each
+Reset of one cycle while the dumps of an interval end wait   ``reset_dump_wait``
+for the combiner
 Strobes less than five cycles apart, pauses                  ``rate``
 Start from random state                                      every test (``TB_DUT_trk``)
 ============================================================ ==========================================

@@ -176,6 +176,8 @@ task automatic run_test(input string name);
     "fifo_full":      test_fifo_full();
     "rate":           test_rate();
     "reset":          test_reset();
+    "reset_one_cycle": test_reset_one_cycle();
+    "reset_dump_wait": test_reset_dump_wait();
     "saturation":     test_saturation();
     "acc_saturation": test_acc_saturation();
     "random_traffic": test_random_traffic();
@@ -199,3 +201,4 @@ endtask
 `include "pa_trk_tb_tests_fetch.svh"
 `include "pa_trk_tb_tests_edges.svh"
 `include "pa_trk_tb_tests_commits.svh"
+`include "pa_trk_tb_tests_resets.svh"
