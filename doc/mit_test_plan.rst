@@ -91,6 +91,13 @@ immediate_pair      Two IMMEDIATE APPLYs of threshold 250 over threshold 150 on
                     40,000 and 90,000: the first completes two or three cycles
                     before strobe N and the second in its cycle, or both one
                     strobe later, with port 0 enabled and disabled before them
+immediate_and_apply An IMMEDIATE APPLY of B over A (threshold 150) on port 0 whose
+                    sample n is N, then an APPLY of C completing in the cycle of
+                    strobe N. C differs from B in the threshold (250 and 180), in
+                    the port enable, or in both, and is staged between the two,
+                    so the IMMEDIATE APPLY completes four to seven cycles before
+                    strobe N. Port 0 is zero except samples N - 1 to N + 1 of
+                    envelopes 100, 200 (511 where the enable changes) and 300
 rate                Strobes 1 to 4 cycles after an accepted one, random spacing
                     with 20% early strobes, irregular spacing
 reset               Reset with an apply and a window mark in flight, with a read
@@ -168,6 +175,7 @@ IMMEDIATE APPLY with strobes stopped and a mark in flight    ``immediate_stopped
 (MR-5)
 Second IMMEDIATE APPLY in the cycle of the first one's       ``immediate_pair``
 sample n
+APPLY in the cycle of an IMMEDIATE APPLY's sample n          ``immediate_and_apply``
 P and s changed on a running port with a locked stage        ``change_p_s``
 Window end while the host reads snapshots, torn reads (MR-4) ``snapshot_reads``
 Updates scaled back at the abs(z)^2 bound, s = 5 and 7       ``z_bound``

@@ -567,6 +567,119 @@ task automatic test_immediate_pair(pa_mit_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// immediate_and_apply: an APPLY in the cycle of an IMMEDIATE APPLY's sample n
+// ----------------------------------------------------------------------------
+// Port 0 is zero except samples N - 1, N and N + 1, of envelopes 100, 200 and
+// 300. Settings A (threshold 150) are in force and B is staged. An IMMEDIATE
+// APPLY makes N its sample n, C is staged behind it, and an APPLY with C
+// completes in the cycle of strobe N, so that it marks N + 1. C differs from
+// B in the threshold, in the port enable, or in both. Where the enable
+// changes, sample N is at full scale (511), so that FULL_SCALE tells which
+// enable decided it.
+typedef enum int {
+  CHANGE_THRESHOLD,
+  CHANGE_ENABLE,
+  CHANGE_BOTH
+} pa_mit_tb_change_e;
+
+task automatic immediate_and_apply_case(pa_mit_tb_env env, pa_mit_tb_change_e change, int slack);
+  localparam int ENVELOPES[3] = '{100, 200, 300};
+  localparam int LEAD_STROBES = 10;
+  pa_mit_tb_array_source        source;
+  pa_mit_tb_snapshot            snapshot;
+  pa_mit_port_cfg_t             settings_a = plain_settings();
+  pa_mit_port_cfg_t             settings_b = plain_settings();
+  pa_mit_port_cfg_t             settings_c;
+  longint                       window = longint'(1) << MIN_WINDOW;
+  int                           writes;
+  int                           lead;
+  int                           last_gap;
+  longint                       target;
+  longint                       count;
+  longint                       first_cycle;
+  bit                           accepted;
+  bit                           error;
+  bit                    [31:0] value;
+
+  // Settings
+  writes   = change == CHANGE_BOTH ? 2 : 1;
+  lead     = 2 * writes + 2 + slack;
+  last_gap = change == CHANGE_BOTH ? 8 : STROBE_SPACING;
+  set_fixed_blanking(settings_a, 150, 0, 0);
+  set_fixed_blanking(settings_b, 250, 0, 0);
+  settings_b.enable = change != CHANGE_BOTH;
+  settings_c = settings_b;
+  if (change != CHANGE_ENABLE) settings_c.blank.threshold = ENV_W'(180);
+  if (change != CHANGE_THRESHOLD) settings_c.enable = !settings_b.enable;
+  env.host.configure(0, settings_a, 1);
+  env.host.stage(0, settings_b);
+
+  // Strobe N lies well inside a window. Each staging write between the two
+  // APPLYs takes two cycles, so the IMMEDIATE APPLY completes four or five
+  // cycles before strobe N, or six or seven with two registers to change.
+  // With two registers, strobe N - 1 comes eight cycles before N, so that n
+  // stays N.
+  env.wait_count((env.accepted | (window - 1)) + 1 + 200);
+  env.plan_strobe(0, target, count);
+  repeat (LEAD_STROBES - 1) env.gaps.push_back(STROBE_SPACING);
+  env.gaps.push_back(last_gap);
+  target += longint'(LEAD_STROBES - 1) * STROBE_SPACING + last_gap;
+  count += LEAD_STROBES;
+  source = new(count - 1);
+  foreach (ENVELOPES[s]) begin
+    source.push(0, s == 1 && change != CHANGE_THRESHOLD ? ADC_MAX : ENVELOPES[s], 0);
+  end
+  env.source = source;
+
+  // IMMEDIATE APPLY of B, staging of C, APPLY of C in the cycle of strobe N
+  first_cycle = target - lead;
+  env.host.apply_at(0, first_cycle, 1, accepted);
+  if (!accepted) pa_tb_log::error("IMMEDIATE APPLY refused");
+  if (change != CHANGE_ENABLE) begin
+    env.host.write_at(port_register(0, PORT_BLANK_LEVEL), blank_level_word(settings_c.blank),
+                      target - 2 * writes, error);
+    if (error) pa_tb_log::error("staging write of BLANK_LEVEL refused");
+  end
+  if (change != CHANGE_THRESHOLD) begin
+    env.host.write_at(port_register(0, PORT_ENABLE), 32'(settings_c.enable), target - 2, error);
+    if (error) pa_tb_log::error("staging write of ENABLE refused");
+  end
+  env.host.apply_at(0, target, 0, accepted);
+  if (!accepted) pa_tb_log::error("APPLY in the cycle of strobe N refused");
+  env.host.read_port(0, PORT_APPLIED_AT, value);
+  check_marked(value, count + 1);
+
+  // Strobes N - 1 and N where they were aimed
+  env.wait_strobes(2);
+  if (env.accept_cycle(count) != target || env.accept_cycle(count - 1) > first_cycle)
+    pa_tb_log::error($sformatf(
+                     "strobes N - 1 and N accepted in cycles %0d and %0d, APPLYs in %0d and %0d",
+                     env.accept_cycle(count - 1), env.accept_cycle(count), first_cycle, target));
+
+  // The input figures of the window of sample N
+  env.wait_count((count | (window - 1)) + DELAY_SAMPLES + 40);
+  env.host.read_full_snapshot(0, snapshot);
+  pa_tb_log::info($sformatf(
+                  "N = %0d, IMMEDIATE APPLY %0d cycles before strobe N, change %s: OVER %0d FULL_SCALE %0d IN_POWER %0d",
+                  count, lead, change.name(), snapshot.value(SNAP_OVER),
+                  snapshot.value(SNAP_FULL_SCALE), {snapshot.value(SNAP_IN_POWER_HI),
+                                                    snapshot.value(SNAP_IN_POWER_LO)}));
+  env.source = new();
+  env.wait_strobes(DELAY_SAMPLES + 10);
+endtask
+
+task automatic test_immediate_and_apply(pa_mit_tb_env env);
+  pa_mit_tb_change_e changes[3] = '{CHANGE_THRESHOLD, CHANGE_ENABLE, CHANGE_BOTH};
+  begin_test(env, 400000);
+  configure_both(env, plain_settings());
+  env.wait_strobes(20);
+  foreach (changes[c]) begin
+    for (int slack = 0; slack <= 1; slack++) immediate_and_apply_case(env, changes[c], slack);
+  end
+  env.drain();
+endtask
+
+// ----------------------------------------------------------------------------
 // rate: strobes closer than five cycles in mid-traffic
 // ----------------------------------------------------------------------------
 task automatic test_rate(pa_mit_tb_env env);
