@@ -27,6 +27,16 @@ module pa_trk_lane
     lane_rst_n <= rst_n;
   end
 
+  // The outward strobes are gated by a flop of their own, to keep the lane's
+  // reset tree off the port paths. It also takes lane_rst_n, which holds it
+  // low one cycle longer with no effect, so that synthesis cannot join it
+  // with lane_rst_n.
+  logic strobe_enable;
+
+  always_ff @(posedge clk) begin
+    strobe_enable <= rst_n && lane_rst_n;
+  end
+
   // --------------------------------------------------------------------------
   // Loaded state
   // --------------------------------------------------------------------------
@@ -87,6 +97,8 @@ module pa_trk_lane
   logic             [  COUNT_W-1:0] sample_index;
   logic                             fetch_open;
   logic                             fetch_close;
+  logic                             started;
+  logic                             missed;
 
   pa_trk_lane_ctrl u_ctrl (
       .clk              (clk),
@@ -124,8 +136,8 @@ module pa_trk_lane
       .sample_index     (sample_index),
       .fetch_open       (fetch_open),
       .fetch_close      (fetch_close),
-      .started          (chan.started),
-      .missed           (chan.missed)
+      .started          (started),
+      .missed           (missed)
   );
 
   // --------------------------------------------------------------------------
@@ -194,6 +206,7 @@ module pa_trk_lane
   logic              [    NUM_COMPS-1:0][CODE_ADDR_W-1:0] sec_addr;
   pa_trk_lane_comp_t [    NUM_COMPS-1:0]                  comp_state;
   logic              [FETCH_SOURCES-1:0]                  source_rvalid;
+  logic              [FETCH_SOURCES-1:0]                  source_req;
 
   for (genvar s = 0; s < FETCH_SOURCES; s++) begin : g_source
     assign source_rvalid[s] = fetch.rvalid && fetch.rsource == SOURCE_W'(s);
@@ -241,12 +254,12 @@ module pa_trk_lane
   end
 
   always_comb begin
-    fetch.req  = '0;
+    source_req = '0;
     fetch.addr = '0;
     for (int c = 0; c < NUM_COMPS; c++) begin
-      fetch.req[SRC_DATA_WORD+c]  = word_req[c];
+      source_req[SRC_DATA_WORD+c] = word_req[c];
       fetch.addr[SRC_DATA_WORD+c] = word_addr[c];
-      fetch.req[SRC_DATA_SEC+c]   = sec_req[c];
+      source_req[SRC_DATA_SEC+c]  = sec_req[c];
       fetch.addr[SRC_DATA_SEC+c]  = sec_addr[c];
     end
   end
@@ -305,6 +318,8 @@ module pa_trk_lane
   // --------------------------------------------------------------------------
   // Dump register
   // --------------------------------------------------------------------------
+  logic dump_valid;
+
   pa_trk_lane_dump u_dump (
       .clk         (clk),
       .rst_n       (lane_rst_n),
@@ -324,7 +339,7 @@ module pa_trk_lane
       .sums_valid  (sums_valid),
       .sums        (sums),
       .sums_sat    (sums_sat),
-      .valid       (dump.valid),
+      .valid       (dump_valid),
       .dump        (dump.dump),
       .take        (dump.take)
   );
@@ -344,5 +359,21 @@ module pa_trk_lane
   end
 
   assign chan.state = stored;
+
+  // --------------------------------------------------------------------------
+  // Outward strobes
+  // --------------------------------------------------------------------------
+  // In the first cycle after a reset the lane is still in reset from its own
+  // copy and its registers hold their values from before, while the code
+  // RAM, the combiner and the channel memory already run. The strobes are
+  // therefore held low in that cycle. The buses beside them need no gate,
+  // because the code RAM takes an address only with its request, the
+  // combiner picks a dump only by its valid, and the channel memory reads
+  // the state only in its write-back window, which opens many cycles after
+  // reset.
+  assign fetch.req    = strobe_enable ? source_req : '0;
+  assign dump.valid   = strobe_enable && dump_valid;
+  assign chan.started = strobe_enable && started;
+  assign chan.missed  = strobe_enable && missed;
 
 endmodule
