@@ -87,9 +87,9 @@ module pa_trk_comb_sva
     assert property (dump_valid[l] |-> wait_q[l] < WAIT_W'(TAKE_BOUND))
     else $error("lane %0d dump not taken within %0d cycles", l, TAKE_BOUND);
 
-    // Lane contract: a dump holds until its take. A dump can still be up in
-    // the first cycle after a reset and is then cleared untaken. The check
-    // holds off one cycle more, as in the lane checker.
+    // Lane contract: a dump holds until its take. A dump that is up when a
+    // reset starts is cleared untaken, so the check holds off until the
+    // lanes' own reset has ended and one cycle more, as in the lane checker.
     a_dump_held :
     assert property (disable iff (!lanes_running)
         dump_valid[l] && !dump_take[l] |=> dump_valid[l] && $stable(dump_data[l]))

@@ -18,6 +18,8 @@ module pa_trk_lane_sva
     // Channel swap
     input logic               load,
     input logic [STATE_W-1:0] state,
+    input logic               started,
+    input logic               missed,
 
     // Fetches
     input logic [FETCH_SOURCES-1:0]                  req,
@@ -51,9 +53,9 @@ module pa_trk_lane_sva
   endclocking
 
   // The lane resets from a flop of rst_n, so its registers clear at the end
-  // of the cycle after each cycle of rst_n low, and its requests and dump
-  // can still be up in the first cycle after a reset. The flops that follow
-  // the lane's state clear with the block's reset and the lane's. The checks
+  // of the cycle after each cycle of rst_n low, and only its outward strobes
+  // are held low in the first cycle after a reset. The flops that follow the
+  // lane's state clear with the block's reset and the lane's. The checks
   // hold off for both and one cycle more, because the simulator may take
   // the disable condition after the edge that updates the flop.
   logic lane_rst_n;
@@ -74,6 +76,15 @@ module pa_trk_lane_sva
   a_lane_reset :
   assert property (disable iff (!rst_n) unit_rst_n == lane_rst_n)
   else $error("lane reset is not rst_n one cycle late");
+
+  // The other units run in the lane's last reset cycle, so nothing that
+  // they act on may be up while the lane is in reset. The check starts from
+  // the cycle after a cycle of rst_n low, because the registers are random
+  // before the first reset.
+  a_strobes_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=>
+      !unit_rst_n && !dump_valid && req == '0 && !started && !missed)
+  else $error("lane strobe up while the lane is in reset");
 
   // Cycles after the last processing cycle by which the pipeline is empty
   localparam int DRAIN_CYCLES = 3;
@@ -137,8 +148,7 @@ module pa_trk_lane_sva
   assert property (closed_q |-> req == '0)
   else $error("fetch request between gap cycle 0 and the load");
 
-  // The grants follow the code RAM, which resets from rst_n itself and can
-  // grant a request that the lane still holds in its own reset cycle.
+  // A word returns only for a grant of its source since the block's reset
   logic [FETCH_LATENCY-1:0][FETCH_SOURCES-1:0] granted_q;
 
   always_ff @(posedge clk) begin
@@ -304,6 +314,8 @@ bind pa_trk_lane pa_trk_lane_sva u_sva (
     .gap_cycle   (sched.gap_cycle),
     .load        (chan.load),
     .state       (chan.state),
+    .started     (chan.started),
+    .missed      (chan.missed),
     .req         (fetch.req),
     .addr        (fetch.addr),
     .gnt         (fetch.gnt),
