@@ -17,12 +17,7 @@ TESTS += trk:fetch_burst48:1:default trk:fetch_burst48:2:default
 TESTS += trk:block_edges:1:default trk:block_edges:2:default
 TESTS += trk:long_commit:1:default
 TESTS += trk:reset_one_cycle:1:default trk:reset_one_cycle:2:default
-
-# A reset of one cycle while the dumps of an interval end wait for the
-# combiner leaves a record in the FIFO that no channel made, because the
-# lanes reset one cycle after the combiner, which takes a dump in that cycle.
-TESTS          += trk:reset_dump_wait:1:default
-KNOWN_FAILURES += trk:reset_dump_wait:1:default
+TESTS += trk:reset_dump_wait:1:default trk:reset_dump_wait:2:default
 
 # long_interval and acc_saturation simulate 13 and 16 million cycles, which
 # take 1,875 s and 2,332 s of CPU in the coverage model, each more than the
