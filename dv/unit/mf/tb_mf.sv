@@ -20,18 +20,26 @@ module tb_mf;
   localparam int RECORD_BITS = $bits(pa_passrec_t);
   localparam int CFG_BITS = $bits(pa_mfcfg_t);
   localparam int TAG_BITS = $bits(pa_tag_t);
+  localparam int STROBE_CYCLES = 5;
+  localparam logic [31:0] FASTEST_RATE = 32'h4100_0000 + 32'h0010_0000;
+  localparam int SUSTAINED_INTERVALS = 16;
+  localparam int SUSTAINED_PASSES = 4;
+  localparam int SHORT_LENGTHS[3] = '{1, 2, 4};
 
   typedef enum int {
     KIND_RANDOM,
     KIND_SIGNAL,
     KIND_STRONG,
     KIND_EXACT,
-    KIND_EDGE
+    KIND_EDGE,
+    KIND_SHORT,
+    KIND_SUSTAINED
   } job_kind_e;
 
   typedef enum int {
     PACE_NORMAL,
-    PACE_BURST
+    PACE_BURST,
+    PACE_RESAMPLED
   } pace_e;
 
   // --------------------------------------------------------------------------
@@ -109,6 +117,7 @@ module tb_mf;
   int                   aborted_descs;
   int                   backlog;
   int                   job_count;
+  int                   short_samples;
   logic     [SEQ_W-1:0] job_seq;
 
   task automatic fail(input string message);
@@ -362,13 +371,21 @@ module tb_mf;
       intervals       = 1;
       interval_length = int'(cfg.npart) * DUMP_MAX;
     end
+    if (kind == KIND_SHORT) begin
+      interval_length = int'(cfg.npart) * short_samples;
+    end
+    if (kind == KIND_SUSTAINED) begin
+      passes          = SUSTAINED_PASSES;
+      intervals       = SUSTAINED_INTERVALS;
+      interval_length = int'(cfg.npart) * short_samples;
+    end
     used_total = passes * intervals * interval_length;
     abort_at   = -1;
     if (kind == KIND_STRONG) begin
       abort_at = STRONG_LENGTH + pick(1, 200);
     end else if (kind == KIND_EXACT) begin
       abort_at = EXACT_LENGTH + pick(1, 200);
-    end else if (kind != KIND_EDGE && pick(0, 3) == 0) begin
+    end else if (kind != KIND_EDGE && kind != KIND_SUSTAINED && pick(0, 3) == 0) begin
       abort_at = pick(1, used_total - 1);
     end
     signal_hyp = pick(0, NUM_HYP - 1);
@@ -544,13 +561,27 @@ module tb_mf;
   // --------------------------------------------------------------------------
   // Driver
   // --------------------------------------------------------------------------
-  pace_e pace;
+  pace_e              pace;
+  logic        [31:0] resampler_phase;
+
+  // Strobes every fifth cycle and a selection at each carry of the resampler
+  // phase, as the front end makes them at the fastest rate
+  function automatic int resampled_gap();
+    logic        carry;
+    int          strobes = 0;
+    do begin
+      {carry, resampler_phase} = {1'b0, resampler_phase} + {1'b0, FASTEST_RATE};
+      strobes++;
+    end while (!carry);
+    return strobes * STROBE_CYCLES;
+  endfunction
 
   // Gap to the next sample, kept within the specification's budget of 16
-  // cycles a sample and 16 a dump. Any slower filter overflows its FIFO. The
-  // burst pace runs at that budget exactly, so that a push meets a full FIFO
-  // in the cycle that the filter pops it. A sample that finds the filter
-  // idle costs one more cycle, the write into its FIFO.
+  // cycles a sample and 16 a dump. Any slower filter overflows its FIFO. The burst pace runs at that budget exactly, so that a push
+  // meets a full FIFO in the cycle that the filter pops it. A sample that
+  // finds the filter idle costs one more cycle, the write into its FIFO. The
+  // resampled pace takes the gaps of the fastest resampled rate and never
+  // waits for the filter.
   function automatic int choose_gap(input mf_item item);
     int service = SWEEP_CYCLES;
     int limit = (pace == PACE_BURST) ? BACKLOG_MAX : BACKLOG_MAX - SWEEP_CYCLES;
@@ -564,10 +595,11 @@ module tb_mf;
       service += 1;
     end
     case (pace)
-      PACE_BURST: gap = MIN_GAP;
+      PACE_BURST:     gap = MIN_GAP;
+      PACE_RESAMPLED: gap = resampled_gap();
       default: gap = (pick(0, 40) == 0) ? pick(40, 300) : pick(MIN_GAP, MIN_GAP + service / 2 + 12);
     endcase
-    if (backlog + service - gap > limit) begin
+    if (pace != PACE_RESAMPLED && backlog + service - gap > limit) begin
       gap = backlog + service - limit;
     end
     if (gap < MIN_GAP) begin
@@ -803,6 +835,8 @@ module tb_mf;
     reset_cycles      = 0;
     preload_request   = null;
     pace              = PACE_NORMAL;
+    resampler_phase   = 32'h8000_0000;
+    short_samples     = 1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
     end
@@ -835,6 +869,19 @@ module tb_mf;
         pace = PACE_BURST;
         run_job(KIND_SIGNAL, -1);
         run_job(KIND_RANDOM, -1);
+      end
+      // One, two and four samples a partial at the fastest resampled rate,
+      // then a job long enough to show a filter that falls behind
+      "fast": begin
+        pace = PACE_RESAMPLED;
+        foreach (SHORT_LENGTHS[k]) begin
+          short_samples = SHORT_LENGTHS[k];
+          for (int n = 0; n < 3; n++) begin
+            run_job(KIND_SHORT, -1);
+          end
+        end
+        short_samples = 4;
+        run_job(KIND_SUSTAINED, -1);
       end
       "reset": begin
         resets = pick(2, 4);
