@@ -16,6 +16,7 @@ module pa_mf_sva
     input logic     [           31:0]                fifo_push_data,
     input logic     [           31:0]                fifo_head_data,
     input logic                                      head_first_pass,
+    input logic                                      head_last_part,
     // Pass records
     input logic                                      record_push,
     input logic                                      record_pop,
@@ -23,12 +24,11 @@ module pa_mf_sva
     input logic                                      sweep_busy,
     input logic     [     FOLD_W-1:0]                sweep_fold,
     input logic                                      sweep_sample,
-    input logic                                      sweep_dump,
-    input logic                                      sweep_clear,
+    input logic                                      sweep_token,
+    input logic                                      sweep_first,
     input logic                                      sweep_last_part,
+    input logic                                      sweep_last_int,
     input logic                                      start_sample,
-    input logic                                      start_dump,
-    input logic                                      start_clear,
     input logic                                      start_abort,
     // Replica window
     input logic                                      window_read,
@@ -51,11 +51,18 @@ module pa_mf_sva
 
   localparam int ROWS = 2 * NUM_FOLDS;
   localparam logic [FOLD_W-1:0] LAST_FOLD = FOLD_W'(NUM_FOLDS - 1);
+  // Cycles from a fold's issue to its row, and from its issue to its write
+  localparam int ROW_DELAY = 4;
+  localparam int WRITE_DELAY = 3;
 
-  logic checking;
-  logic was_out_of_reset;
-  logic sweep_start;
-  logic sweep_end;
+  logic       checking;
+  logic       was_out_of_reset;
+  logic [2:0] cycles_out;
+  logic       settled;
+  logic       sweep_start;
+  logic       sweep_end;
+  logic       sweep_dumps;
+  logic       sweep_describes;
 
   // Checks start one cycle after reset, so that a property that samples the
   // edge on which reset ends does not see the design still in reset. The
@@ -66,8 +73,22 @@ module pa_mf_sva
 
   assign checking = rst_n && was_out_of_reset;
 
-  assign sweep_start = start_sample || start_dump || start_clear || start_abort;
-  assign sweep_end   = sweep_busy && (sweep_fold == LAST_FOLD);
+  // Properties that look back along the fold pipeline wait until it holds
+  // only sweeps started after reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_out <= '0;
+    end else if (cycles_out != '1) begin
+      cycles_out <= cycles_out + 1'b1;
+    end
+  end
+
+  assign settled         = checking && (cycles_out >= 3'(ROW_DELAY));
+
+  assign sweep_start     = start_sample || start_abort;
+  assign sweep_end       = sweep_busy && (sweep_fold == LAST_FOLD);
+  assign sweep_dumps     = sweep_busy && sweep_sample && sweep_last_part;
+  assign sweep_describes = (sweep_dumps && sweep_last_int) || sweep_token;
 
   // --------------------------------------------------------------------------
   // Shadow state
@@ -79,7 +100,8 @@ module pa_mf_sva
   int unsigned                rows_in_dump;
   int unsigned                dumps_in_interval;
   logic            [ROWS-1:0] row_fresh;
-  logic                       first_sweep_seen;
+  logic                       partial_open;
+  logic                       expect_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +112,8 @@ module pa_mf_sva
       rows_in_dump      <= 0;
       dumps_in_interval <= 0;
       row_fresh         <= '0;
-      first_sweep_seen  <= 1'b0;
+      partial_open      <= 1'b0;
+      expect_first      <= 1'b0;
     end else begin
       fifo_count   <= fifo_count + 32'(fifo_push) - 32'(fifo_pop);
       record_count <= record_count + 32'(record_push) - 32'(record_pop);
@@ -115,11 +138,14 @@ module pa_mf_sva
         row_fresh[ram_write_addr] <= 1'b1;
       end
 
-      // The first sweep after reset falls on an edge that the properties
-      // below skip, so it is checked here.
-      if (sweep_start) begin
-        first_sweep_seen <= 1'b1;
-        clear_first_after_reset : assert (first_sweep_seen || start_clear);
+      // A partial is open from its first sample to its last. Reset and an
+      // end token close it, so that the next sample starts from zero.
+      if (start_sample) begin
+        partial_open <= !head_last_part;
+        expect_first <= !partial_open;
+      end else if (start_abort) begin
+        partial_open <= 1'b0;
+        expect_first <= 1'b0;
       end
     end
   end
@@ -178,18 +204,21 @@ module pa_mf_sva
   // --------------------------------------------------------------------------
   // Sweeps
   // --------------------------------------------------------------------------
-  // Work is never left waiting while the sequencer is free.
+  // Work is never left waiting while the sequencer is free. The only gap is
+  // the cycle after a sweep that ends with a descriptor.
   sweep_back_to_back :
   assert property (@(posedge clk) disable iff (!checking)
-      (!sweep_busy || sweep_end) && fifo_count > 0 |-> sweep_start);
+      (!sweep_busy || (sweep_end && !sweep_describes)) && fifo_count > 0 |-> sweep_start);
+
+  sweep_gap_after_descriptor :
+  assert property (@(posedge clk) disable iff (!checking)
+      sweep_end && sweep_describes |-> !sweep_start);
 
   sweep_starts_only_when_free :
   assert property (@(posedge clk) disable iff (!checking) sweep_start |-> !sweep_busy || sweep_end);
 
   sweep_one_kind :
-  assert property (@(posedge clk) disable iff (!checking) $onehot0(
-      {start_sample, start_dump, start_clear, start_abort}
-  ));
+  assert property (@(posedge clk) disable iff (!checking) !(start_sample && start_abort));
 
   sweep_first_fold :
   assert property (@(posedge clk) disable iff (!checking)
@@ -203,16 +232,26 @@ module pa_mf_sva
 
   sweep_kind_known :
   assert property (@(posedge clk) disable iff (!checking) sweep_busy |-> $onehot(
-      {sweep_sample, sweep_dump, sweep_clear}
+      {sweep_sample, sweep_token}
   ));
 
-  dump_after_last_part :
+  // A sample sweep starts a partial exactly when no partial is open.
+  sweep_first_when_closed :
   assert property (@(posedge clk) disable iff (!checking)
-      sweep_end && sweep_sample && sweep_last_part |-> start_dump);
+      sweep_busy && sweep_sample |-> sweep_first == expect_first);
 
-  dump_only_after_last_part :
+  // The sweep of a partial's last sample dumps it, one row a fold, and no
+  // other sweep gives a row.
+  rows_from_last_sample :
   assert property (@(posedge clk) disable iff (!checking)
-      start_dump |-> sweep_end && sweep_sample && sweep_last_part);
+      sweep_dumps |-> ##ROW_DELAY row_valid && row_fold == $past(
+      sweep_fold, ROW_DELAY
+  ));
+
+  rows_only_from_last_sample :
+  assert property (@(posedge clk) disable iff (!settled) row_valid |-> $past(
+      sweep_dumps, ROW_DELAY
+  ));
 
   // Every used sample that enters is swept once, and each sweep advances
   // the window once.
@@ -264,6 +303,17 @@ module pa_mf_sva
   // --------------------------------------------------------------------------
   ram_read_written :
   assert property (@(posedge clk) disable iff (!checking) ram_read |-> row_fresh[ram_read_addr]);
+
+  // Each sample that continues a partial reads every fold. A partial's first
+  // sample and an end token read nothing.
+  ram_read_continues_partial :
+  assert property (@(posedge clk) disable iff (!checking)
+      ram_read == (sweep_busy && sweep_sample && !sweep_first));
+
+  ram_write_from_sample :
+  assert property (@(posedge clk) disable iff (!settled) ram_write == $past(
+      sweep_busy && sweep_sample, WRITE_DELAY
+  ));
 
   ram_no_same_row :
   assert property (@(posedge clk) disable iff (!checking)
@@ -334,10 +384,20 @@ module pa_mf_sva
   cover property (@(posedge clk) disable iff (!checking) fifo_count == MF_FIFO_DEPTH);
 
   cover_sample_after_dump :
-  cover property (@(posedge clk) disable iff (!checking) sweep_end && sweep_dump && start_sample);
+  cover property (@(posedge clk) disable iff (!checking)
+      sweep_end && sweep_dumps && !sweep_describes && start_sample);
 
   cover_abort_after_dump :
-  cover property (@(posedge clk) disable iff (!checking) sweep_end && sweep_dump && start_abort);
+  cover property (@(posedge clk) disable iff (!checking)
+      sweep_end && sweep_dumps && !sweep_describes && start_abort);
+
+  cover_dumps_back_to_back :
+  cover property (@(posedge clk) disable iff (!checking)
+      row_valid && row_fold == LAST_FOLD ##1 row_valid);
+
+  cover_sample_after_gap :
+  cover property (@(posedge clk) disable iff (!checking)
+      sweep_end && sweep_describes ##1 start_sample);
 
   cover_records_full :
   cover property (@(posedge clk) disable iff (!checking) record_count == 2);
@@ -361,17 +421,17 @@ bind pa_mf pa_mf_sva u_pa_mf_sva (
     .fifo_push_data    (32'(in_entry)),
     .fifo_head_data    (32'(fifo_head_bits)),
     .head_first_pass   (fifo_head.first_pass),
+    .head_last_part    (fifo_head.last_part),
     .record_push       (pass.record_valid),
     .record_pop        (record_pop),
     .sweep_busy        (sweep_busy),
     .sweep_fold        (sweep_fold),
     .sweep_sample      (sweep_kind == SWEEP_SAMPLE),
-    .sweep_dump        (sweep_kind == SWEEP_DUMP),
-    .sweep_clear       (sweep_kind == SWEEP_CLEAR),
+    .sweep_token       (sweep_kind == SWEEP_TOKEN),
+    .sweep_first       (sweep_first),
     .sweep_last_part   (sweep_entry.last_part),
+    .sweep_last_int    (sweep_entry.last_int),
     .start_sample      (start_sample),
-    .start_dump        (start_dump),
-    .start_clear       (start_clear),
     .start_abort       (start_abort),
     .window_read       (window.read),
     .window_fold_select(window.fold_select),

@@ -17,10 +17,9 @@ module pa_mf
   // --------------------------------------------------------------------------
   // Types
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    SWEEP_SAMPLE = 2'd0,
-    SWEEP_DUMP   = 2'd1,
-    SWEEP_CLEAR  = 2'd2
+  typedef enum logic {
+    SWEEP_SAMPLE = 1'b0,
+    SWEEP_TOKEN  = 1'b1
   } sweep_e;
 
   typedef struct packed {
@@ -43,7 +42,6 @@ module pa_mf
     logic                       last_int;
     logic                       last_pass;
     logic                       last_job;
-    logic                       end_token;
   } sweep_t;
 
   typedef struct packed {
@@ -52,6 +50,8 @@ module pa_mf
     logic [FOLD_W-1:0] fold;
     logic              half;
     logic [PART_W-1:0] part;
+    logic              first;
+    logic              dump;
     logic              describe;
   } stage_t;
 
@@ -156,14 +156,21 @@ module pa_mf
   // Sweep sequencer
   // --------------------------------------------------------------------------
   // A sweep is 16 fold cycles. The next sweep is chosen in the last fold
-  // cycle of the current one, so sweeps run back to back.
+  // cycle of the current one, so sweeps run back to back. The sweep of a
+  // sample that ends a partial also dumps it from its write-back, and the
+  // next sample starts the new partial without reading the RAM.
+  //
+  // A sweep that ends with a descriptor leaves one idle cycle after it. The
+  // descriptor then has the dump interface to itself, because the next
+  // sweep's rows could otherwise start in its cycle.
   logic                    sweep_busy;
   sweep_e                  sweep_kind;
   logic       [FOLD_W-1:0] sweep_fold;
   sweep_t                  sweep_entry;
+  logic                    sweep_first;
   sweep_t                  head_sweep;
   logic                    read_half;
-  logic                    clear_pending;
+  logic                    partial_open;
   pa_mfcfg_t               job_cfg;
   logic       [PART_W-1:0] part_index;
   logic                    first_interval;
@@ -171,22 +178,19 @@ module pa_mf
 
   logic                    sweep_end;
   logic                    sweep_free;
-  logic                    start_dump;
-  logic                    start_clear;
   logic                    start_pop;
   logic                    start_sample;
   logic                    start_abort;
   logic                    sweep_start;
+  logic                    sweep_dumps;
   logic                    sweep_describes;
 
   assign sweep_end = sweep_busy && (sweep_fold == LAST_FOLD);
-  assign sweep_free = !sweep_busy || sweep_end;
-  assign start_dump = sweep_end && (sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_part;
-  assign start_clear = sweep_free && !start_dump && clear_pending;
-  assign start_pop = sweep_free && !start_dump && !clear_pending && !fifo_empty;
+  assign sweep_free = !sweep_busy || (sweep_end && !sweep_describes);
+  assign start_pop = sweep_free && !fifo_empty;
   assign start_sample = start_pop && !fifo_head.end_token;
   assign start_abort = start_pop && fifo_head.end_token;
-  assign sweep_start = start_dump || start_clear || start_pop;
+  assign sweep_start = start_pop;
   assign fifo_pop = start_pop;
 
   assign head_sweep = '{
@@ -195,22 +199,22 @@ module pa_mf
           last_part: fifo_head.last_part,
           last_int: fifo_head.last_int,
           last_pass: fifo_head.last_pass,
-          last_job: fifo_head.last_job,
-          end_token: fifo_head.end_token
+          last_job: fifo_head.last_job
       };
 
-  assign sweep_describes = ((sweep_kind == SWEEP_DUMP) && sweep_entry.last_int) ||
-                           ((sweep_kind == SWEEP_CLEAR) && sweep_entry.end_token);
+  assign sweep_dumps = (sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_part;
+  assign sweep_describes = (sweep_dumps && sweep_entry.last_int) || (sweep_kind == SWEEP_TOKEN);
 
   // Sweep state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sweep_busy    <= 1'b0;
-      sweep_kind    <= SWEEP_CLEAR;
-      sweep_fold    <= '0;
-      sweep_entry   <= '0;
-      read_half     <= 1'b0;
-      clear_pending <= 1'b1;
+      sweep_busy   <= 1'b0;
+      sweep_kind   <= SWEEP_SAMPLE;
+      sweep_fold   <= '0;
+      sweep_entry  <= '0;
+      sweep_first  <= 1'b0;
+      read_half    <= 1'b0;
+      partial_open <= 1'b0;
     end else begin
       if (sweep_start) begin
         sweep_busy <= 1'b1;
@@ -221,24 +225,20 @@ module pa_mf
         sweep_fold <= sweep_fold + 1'b1;
       end
 
-      if (start_dump) begin
-        sweep_kind <= SWEEP_DUMP;
-      end else if (start_clear) begin
-        sweep_kind  <= SWEEP_CLEAR;
-        sweep_entry <= '0;
-      end else if (start_sample) begin
-        sweep_kind  <= SWEEP_SAMPLE;
-        sweep_entry <= head_sweep;
+      if (start_sample) begin
+        sweep_kind   <= SWEEP_SAMPLE;
+        sweep_entry  <= head_sweep;
+        sweep_first  <= !partial_open;
+        partial_open <= !fifo_head.last_part;
       end else if (start_abort) begin
-        sweep_kind  <= SWEEP_CLEAR;
-        sweep_entry <= head_sweep;
+        sweep_kind   <= SWEEP_TOKEN;
+        sweep_entry  <= head_sweep;
+        sweep_first  <= 1'b0;
+        partial_open <= 1'b0;
       end
 
       if (sweep_end) begin
         read_half <= !read_half;
-      end
-      if (start_clear) begin
-        clear_pending <= 1'b0;
       end
     end
   end
@@ -255,12 +255,12 @@ module pa_mf
         job_cfg <= pass.context_cfg[fifo_head.ctx];
       end
 
-      if (sweep_end && (sweep_kind == SWEEP_DUMP)) begin
+      if (sweep_end && sweep_dumps) begin
         part_index <= sweep_entry.last_int ? '0 : part_index + 1'b1;
         if (sweep_entry.last_int) begin
           first_interval <= sweep_entry.last_pass;
         end
-      end else if (sweep_end && (sweep_kind == SWEEP_CLEAR) && sweep_entry.end_token) begin
+      end else if (sweep_end && (sweep_kind == SWEEP_TOKEN)) begin
         part_index     <= '0;
         first_interval <= 1'b1;
       end
@@ -269,8 +269,8 @@ module pa_mf
         desc_info <= '{
             cfg: job_cfg,
             first_int: first_interval,
-            last_int: (sweep_kind == SWEEP_DUMP) ? sweep_entry.last_pass : 1'b1,
-            aborted: (sweep_kind == SWEEP_CLEAR)
+            last_int: (sweep_kind == SWEEP_SAMPLE) ? sweep_entry.last_pass : 1'b1,
+            aborted: (sweep_kind == SWEEP_TOKEN)
         };
       end
     end
@@ -293,11 +293,9 @@ module pa_mf
   logic                                  fold_step;
   logic [     FOLD_W-1:0]                fold_next;
   logic                                  free_next;
-  logic                                  dump_next;
-  logic                                  clear_next;
   logic                                  used_next;
   logic                                  sample_next;
-  logic                                  sweep_clears;
+  logic                                  sweep_reads;
   logic                                  read_next;
   logic                                  ram_read_next;
   logic                                  window_read_q;
@@ -309,15 +307,13 @@ module pa_mf
 
   assign sweep_ending = sweep_busy && (sweep_fold == NEXT_TO_LAST_FOLD);
   assign fold_step = sweep_busy && !sweep_end;
-  assign sweep_clears = (sweep_kind == SWEEP_CLEAR);
+  assign sweep_reads = (sweep_kind == SWEEP_SAMPLE) && !sweep_first;
   assign fold_next = sweep_start ? '0 : fold_step ? sweep_fold + 1'b1 : sweep_fold;
-  assign free_next = !sweep_start && (sweep_free || sweep_ending);
-  assign dump_next = sweep_ending && (sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_part;
-  assign clear_next = clear_pending && !start_clear;
+  assign free_next = !sweep_start && (!sweep_busy || sweep_end || (sweep_ending && !sweep_describes));
   assign used_next = !fifo_next_empty && !fifo_next_head.end_token;
-  assign sample_next = free_next && !dump_next && !clear_next && used_next;
+  assign sample_next = free_next && used_next;
   assign read_next = sweep_start ? start_sample : fold_step && (sweep_kind == SWEEP_SAMPLE);
-  assign ram_read_next = sweep_start ? start_sample || start_dump : fold_step && !sweep_clears;
+  assign ram_read_next = sweep_start ? start_sample && partial_open : fold_step && sweep_reads;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,11 +344,14 @@ module pa_mf
   // Fold pipeline
   // --------------------------------------------------------------------------
   // Issue: RAM and window reads. Read stage: data arrive. Add stage: lanes
-  // add or prescale. Write stage: RAM write and dump rounding. Row stage:
-  // rows and descriptors leave.
+  // add. Write stage: RAM write and dump shift, rounding and clamp. Row
+  // stage: rows and descriptors leave.
   stage_t                     read_stage;
   stage_t                     add_stage;
+  // The first flag is used up in the add stage.
+  /* verilator lint_off UNUSEDSIGNAL */
   stage_t                     write_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [SAMPLE_W-1:0] read_i;
   logic signed [SAMPLE_W-1:0] read_q;
   logic        [         3:0] read_shift;
@@ -360,27 +359,29 @@ module pa_mf
   logic signed [  SAMPLE_W:0] minus_i;
   logic signed [  SAMPLE_W:0] plus_q;
   logic signed [  SAMPLE_W:0] minus_q;
-  logic        [         3:0] prescale;
+  logic        [         3:0] add_prescale;
   logic                       add_round;
+  logic        [         3:0] write_prescale;
   logic                       write_round;
   logic                       row_describe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_stage   <= '0;
-      add_stage    <= '0;
-      write_stage  <= '0;
-      read_i       <= '0;
-      read_q       <= '0;
-      read_shift   <= '0;
-      plus_i       <= '0;
-      minus_i      <= '0;
-      plus_q       <= '0;
-      minus_q      <= '0;
-      prescale     <= '0;
-      add_round    <= 1'b0;
-      write_round  <= 1'b0;
-      row_describe <= 1'b0;
+      read_stage     <= '0;
+      add_stage      <= '0;
+      write_stage    <= '0;
+      read_i         <= '0;
+      read_q         <= '0;
+      read_shift     <= '0;
+      plus_i         <= '0;
+      minus_i        <= '0;
+      plus_q         <= '0;
+      minus_q        <= '0;
+      add_prescale   <= '0;
+      add_round      <= 1'b0;
+      write_prescale <= '0;
+      write_round    <= 1'b0;
+      row_describe   <= 1'b0;
     end else begin
       read_stage <= '{
           valid: sweep_busy,
@@ -388,23 +389,26 @@ module pa_mf
           fold: sweep_fold,
           half: !read_half,
           part: part_index,
+          first: sweep_first,
+          dump: sweep_dumps,
           describe: sweep_end && sweep_describes
       };
       read_i <= sweep_entry.i;
       read_q <= sweep_entry.q;
       read_shift <= job_cfg.dump_shift;
 
-      // A dump shifts by one less here and rounds the last bit in the write
-      // stage, which keeps each step to one short operation.
+      // A dump shifts by one less and then rounds the last bit, so that the
+      // write stage needs no adder of its own for the rounding constant.
       add_stage <= read_stage;
       plus_i <= (SAMPLE_W + 1)'(read_i);
       minus_i <= -(SAMPLE_W + 1)'(read_i);
       plus_q <= (SAMPLE_W + 1)'(read_q);
       minus_q <= -(SAMPLE_W + 1)'(read_q);
-      prescale <= (read_shift == '0) ? '0 : read_shift - 1'b1;
+      add_prescale <= (read_shift == '0) ? '0 : read_shift - 1'b1;
       add_round <= (read_shift != '0);
 
       write_stage <= add_stage;
+      write_prescale <= add_prescale;
       write_round <= add_round;
       row_describe <= write_stage.valid && write_stage.describe;
     end
@@ -424,16 +428,16 @@ module pa_mf
       .read_addr (ram_read_addr_q),
       .slice     (window.slice),
       .accumulate(add_stage.valid && (add_stage.kind == SWEEP_SAMPLE)),
+      .first     (add_stage.first),
       .plus_i    (plus_i),
       .minus_i   (minus_i),
       .plus_q    (plus_q),
       .minus_q   (minus_q),
-      .prescale  (prescale),
-      .write     (write_stage.valid),
-      .write_zero(write_stage.kind != SWEEP_SAMPLE),
+      .write     (write_stage.valid && (write_stage.kind == SWEEP_SAMPLE)),
       .write_addr({write_stage.half, write_stage.fold}),
+      .prescale  (write_prescale),
       .round     (write_round),
-      .dumping   (write_stage.valid && (write_stage.kind == SWEEP_DUMP)),
+      .dumping   (write_stage.valid && write_stage.dump),
       .sat_event (sat_event),
       .clip_event(clip_event),
       .row_data  (row_data)
@@ -460,7 +464,7 @@ module pa_mf
       row_part  <= '0;
       row_fold  <= '0;
     end else begin
-      row_valid <= write_stage.valid && (write_stage.kind == SWEEP_DUMP);
+      row_valid <= write_stage.valid && write_stage.dump;
       row_part  <= write_stage.part;
       row_fold  <= write_stage.fold;
     end
@@ -468,7 +472,9 @@ module pa_mf
 
   // A pass ends with the descriptor of its last interval or of an abort.
   // Its record leaves with it, and the sticky flags restart for the next
-  // pass, whose first sample is added onto zeros and cannot saturate.
+  // pass, whose first sample is written alone and cannot saturate. The last
+  // fold's saturation reaches the flags in the cycle of the descriptor, so
+  // the descriptor takes that cycle's events as well.
   assign pass_done  = row_describe && desc_info.last_int;
   assign record_pop = pass_done;
 
@@ -485,7 +491,7 @@ module pa_mf
           first_int: desc_info.first_int,
           last_int: desc_info.last_int,
           flags: '{
-              acc_sat: acc_sat,
+              acc_sat: acc_sat || sat_event,
               dump_clip: dump_clip || clip_event,
               overrun: 1'b0,
               nc_sat: 1'b0
@@ -514,7 +520,7 @@ module pa_mf
       end
 
       job_end <= sweep_end && (((sweep_kind == SWEEP_SAMPLE) && sweep_entry.last_job) ||
-                               ((sweep_kind == SWEEP_CLEAR) && sweep_entry.end_token));
+                               (sweep_kind == SWEEP_TOKEN));
     end
   end
 

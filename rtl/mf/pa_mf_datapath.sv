@@ -14,15 +14,15 @@ module pa_mf_datapath
     input  logic        [ NUM_LANES-1:0] slice,
     // Add stage
     input  logic                         accumulate,
+    input  logic                         first,
     input  logic signed [    SAMPLE_W:0] plus_i,
     input  logic signed [    SAMPLE_W:0] minus_i,
     input  logic signed [    SAMPLE_W:0] plus_q,
     input  logic signed [    SAMPLE_W:0] minus_q,
-    input  logic        [           3:0] prescale,
     // Write stage
     input  logic                         write,
-    input  logic                         write_zero,
     input  logic        [      FOLD_W:0] write_addr,
+    input  logic        [           3:0] prescale,
     input  logic                         round,
     input  logic                         dumping,
     // Events and rows
@@ -35,7 +35,6 @@ module pa_mf_datapath
   localparam int BYTE_W = 2 * DUMP_W;
 
   logic [ACC_ROW_W-1:0] read_row;
-  logic [ACC_ROW_W-1:0] staged_row;
   logic [ACC_ROW_W-1:0] write_row;
   logic [NUM_LANES-1:0] lane_saturated;
   logic [NUM_LANES-1:0] lane_clipped;
@@ -44,7 +43,8 @@ module pa_mf_datapath
   // ---- Accumulator RAM ----
   // Rows 0 to 15 and 16 to 31 are the two halves. A row is written three
   // cycles after it is read, well inside the 16 cycles before the next sweep
-  // reads it from the other half.
+  // reads it from the other half. The sweep of a partial's first sample
+  // reads nothing, and its lanes ignore the read data.
   pa_ram_1r1w #(
       .DEPTH(2 * NUM_FOLDS),
       .WIDTH(ACC_ROW_W)
@@ -58,8 +58,6 @@ module pa_mf_datapath
       .wdata     (write_row)
   );
 
-  assign write_row = write_zero ? '0 : staged_row;
-
   // ---- Lanes ----
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     pa_mf_lane u_lane (
@@ -70,11 +68,11 @@ module pa_mf_datapath
         .minus_i   (minus_i),
         .plus_q    (plus_q),
         .minus_q   (minus_q),
-        .accumulate(accumulate),
-        .prescale  (prescale),
+        .first     (first),
         .saturated (lane_saturated[lane]),
+        .prescale  (prescale),
         .round     (round),
-        .write_word(staged_row[lane*WORD_W+:WORD_W]),
+        .write_word(write_row[lane*WORD_W+:WORD_W]),
         .clipped   (lane_clipped[lane]),
         .dump_word (row_data[lane*BYTE_W+:BYTE_W])
     );

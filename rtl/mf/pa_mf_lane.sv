@@ -14,10 +14,10 @@ module pa_mf_lane
     input  logic signed [  SAMPLE_W:0] minus_i,
     input  logic signed [  SAMPLE_W:0] plus_q,
     input  logic signed [  SAMPLE_W:0] minus_q,
-    input  logic                       accumulate,
-    input  logic        [         3:0] prescale,
+    input  logic                       first,
     // Write stage
     output logic                       saturated,
+    input  logic        [         3:0] prescale,
     input  logic                       round,
     output logic        [ 2*ACC_W-1:0] write_word,
     output logic                       clipped,
@@ -56,16 +56,16 @@ module pa_mf_lane
     logic                     over;
     logic                     under;
     logic signed [ ACC_W-1:0] accumulated;
-    logic signed [ ACC_W-1:0] prescaled;
     logic signed [ ACC_W-1:0] staged_q;
+    logic signed [ ACC_W-1:0] prescaled;
     logic signed [   ACC_W:0] rounded;
     logic                     clip_high;
     logic                     clip_low;
     logic signed [DUMP_W-1:0] clamped;
     logic signed [DUMP_W-1:0] dump_q;
 
-    // Add stage
-    assign acc = $signed(read_q[part*ACC_W+:ACC_W]);
+    // Add stage, from zero for the first sample of a partial
+    assign acc = first ? ACC_W'(0) : $signed(read_q[part*ACC_W+:ACC_W]);
     if (part == 0) begin : g_i
       assign operand = replica_q ? minus_i : plus_i;
     end else begin : g_q
@@ -75,17 +75,15 @@ module pa_mf_lane
     assign over = (sum > SUM_MAX);
     assign under = (sum < SUM_MIN);
     assign accumulated = over ? ACC_HIGH : under ? ACC_LOW : $signed(sum[ACC_W-1:0]);
-    assign prescaled = acc >>> prescale;
     assign part_saturated[part] = over || under;
 
-    // The write register also carries the prescaled dump value into the
-    // rounding step, so a dump needs no register of its own.
     always_ff @(posedge clk) begin
-      staged_q <= accumulate ? accumulated : prescaled;
+      staged_q <= accumulated;
     end
 
     // Write stage
-    assign rounded = round ? ((ACC_W + 1)'(staged_q) + ROUND_ONE) >>> 1 : (ACC_W + 1)'(staged_q);
+    assign prescaled = staged_q >>> prescale;
+    assign rounded = round ? ((ACC_W + 1)'(prescaled) + ROUND_ONE) >>> 1 : (ACC_W + 1)'(prescaled);
     assign clip_high = (rounded > BYTE_MAX);
     assign clip_low = (rounded < BYTE_MIN);
     assign clamped = clip_high ? DUMP_HIGH : clip_low ? DUMP_LOW : $signed(rounded[DUMP_W-1:0]);

@@ -16,12 +16,15 @@ module tb_mf;
   localparam int ERROR_LIMIT = 10;
   localparam int STRONG_LENGTH = 4_700;
   localparam int EXACT_LENGTH = ACC_MAX / 7;
+  localparam int LATE_LENGTH = (ACC_MAX + 1) / 8;
   localparam int SAMPLE_BITS = $bits(pa_sample_t);
   localparam int RECORD_BITS = $bits(pa_passrec_t);
   localparam int CFG_BITS = $bits(pa_mfcfg_t);
   localparam int TAG_BITS = $bits(pa_tag_t);
   localparam int STROBE_CYCLES = 5;
-  localparam logic [31:0] FASTEST_RATE = 32'h4100_0000 + 32'h0010_0000;
+  // Code-rate word, code Doppler and 255 Doppler steps, each at its limit
+  localparam logic [31:0] FASTEST_RATE =
+      RATE_MAX + 32'(CDOPP_START_MAX) + 32'(255 * CDOPP_STEP_MAX);
   localparam int SUSTAINED_INTERVALS = 16;
   localparam int SUSTAINED_PASSES = 4;
   localparam int SHORT_LENGTHS[3] = '{1, 2, 4};
@@ -33,7 +36,8 @@ module tb_mf;
     KIND_EXACT,
     KIND_EDGE,
     KIND_SHORT,
-    KIND_SUSTAINED
+    KIND_SUSTAINED,
+    KIND_LATE
   } job_kind_e;
 
   typedef enum int {
@@ -267,7 +271,7 @@ module tb_mf;
     if (kind == KIND_EDGE) begin
       cfg.dump_shift = '0;
     end
-    if (kind == KIND_STRONG || kind == KIND_EXACT) begin
+    if (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_LATE) begin
       cfg.npart      = NPART_W'(MIN_PARTIALS);
       cfg.dump_shift = 4'(pick(0, 7));
     end
@@ -374,6 +378,11 @@ module tb_mf;
     if (kind == KIND_SHORT) begin
       interval_length = int'(cfg.npart) * short_samples;
     end
+    if (kind == KIND_LATE) begin
+      passes          = 1;
+      intervals       = 1;
+      interval_length = int'(cfg.npart) * LATE_LENGTH;
+    end
     if (kind == KIND_SUSTAINED) begin
       passes          = SUSTAINED_PASSES;
       intervals       = SUSTAINED_INTERVALS;
@@ -385,7 +394,9 @@ module tb_mf;
       abort_at = STRONG_LENGTH + pick(1, 200);
     end else if (kind == KIND_EXACT) begin
       abort_at = EXACT_LENGTH + pick(1, 200);
-    end else if (kind != KIND_EDGE && kind != KIND_SUSTAINED && pick(0, 3) == 0) begin
+    end else if (kind != KIND_EDGE && kind != KIND_SUSTAINED && kind != KIND_LATE && pick(
+            0, 3
+        ) == 0) begin
       abort_at = pick(1, used_total - 1);
     end
     signal_hyp = pick(0, NUM_HYP - 1);
@@ -408,8 +419,15 @@ module tb_mf;
 
       stream.bits = new[pass_length + NUM_HYP];
       foreach (stream.bits[r]) begin
-        stream.bits[r] = (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_EDGE) ?
-            1'b0 : 1'($urandom());
+        stream.bits[r] = (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_EDGE ||
+                          kind == KIND_LATE) ? 1'b0 : 1'($urandom());
+      end
+
+      // One replica bit keeps the first 15 folds off saturation in the last
+      // partial, so that only the last fold saturates, with the interval's
+      // last sample.
+      if (kind == KIND_LATE) begin
+        stream.bits[(int'(cfg.npart)-1)*LATE_LENGTH+NUM_HYP-NUM_LANES-1] = 1'b1;
       end
 
       // Selections of a held pass, which the filter must ignore
@@ -474,6 +492,10 @@ module tb_mf;
             KIND_EXACT: begin
               x_i = 4'sd7;
               x_q = -4'sd7;
+            end
+            KIND_LATE: begin
+              x_i = 4'sd7;
+              x_q = (part == int'(cfg.npart) - 1) ? -4'sd8 : -4'sd7;
             end
             // Dumps plus and minus 127 exactly, which is no clipping
             KIND_EDGE: begin
@@ -561,14 +583,14 @@ module tb_mf;
   // --------------------------------------------------------------------------
   // Driver
   // --------------------------------------------------------------------------
-  pace_e              pace;
-  logic        [31:0] resampler_phase;
+  pace_e        pace;
+  logic  [31:0] resampler_phase;
 
   // Strobes every fifth cycle and a selection at each carry of the resampler
   // phase, as the front end makes them at the fastest rate
   function automatic int resampled_gap();
-    logic        carry;
-    int          strobes = 0;
+    logic carry;
+    int   strobes = 0;
     do begin
       {carry, resampler_phase} = {1'b0, resampler_phase} + {1'b0, FASTEST_RATE};
       strobes++;
@@ -576,8 +598,9 @@ module tb_mf;
     return strobes * STROBE_CYCLES;
   endfunction
 
-  // Gap to the next sample, kept within the specification's budget of 16
-  // cycles a sample and 16 a dump. Any slower filter overflows its FIFO. The burst pace runs at that budget exactly, so that a push
+  // Gap to the next sample, kept within the filter's budget of 16 cycles a
+  // sample and one more after each descriptor. Any slower filter overflows
+  // its FIFO. The burst pace runs at that budget exactly, so that a push
   // meets a full FIFO in the cycle that the filter pops it. A sample that
   // finds the filter idle costs one more cycle, the write into its FIFO. The
   // resampled pace takes the gaps of the fastest resampled rate and never
@@ -586,8 +609,8 @@ module tb_mf;
     int service = SWEEP_CYCLES;
     int limit = (pace == PACE_BURST) ? BACKLOG_MAX : BACKLOG_MAX - SWEEP_CYCLES;
     int gap;
-    if (item.sample.tag.last_part || item.end_token) begin
-      service += SWEEP_CYCLES;
+    if (item.sample.tag.last_int || item.end_token) begin
+      service += 1;
     end
     if (!item.sample.tag.use_sample && !item.end_token) begin
       service = 0;
@@ -595,7 +618,7 @@ module tb_mf;
       service += 1;
     end
     case (pace)
-      PACE_BURST:     gap = MIN_GAP;
+      PACE_BURST: gap = MIN_GAP;
       PACE_RESAMPLED: gap = resampled_gap();
       default: gap = (pick(0, 40) == 0) ? pick(40, 300) : pick(MIN_GAP, MIN_GAP + service / 2 + 12);
     endcase
@@ -696,7 +719,7 @@ module tb_mf;
     expected_descs.delete();
     job_ends_expected = 0;
     job_ends_seen     = 0;
-    backlog           = SWEEP_CYCLES;
+    backlog           = 0;
     present(null);
     @(posedge clk);
     rst_n <= 1'b1;
@@ -829,7 +852,7 @@ module tb_mf;
     saturated_descs   = 0;
     clipped_descs     = 0;
     aborted_descs     = 0;
-    backlog           = SWEEP_CYCLES;
+    backlog           = 0;
     job_count         = 0;
     job_seq           = '0;
     reset_cycles      = 0;
@@ -883,6 +906,11 @@ module tb_mf;
         short_samples = 4;
         run_job(KIND_SUSTAINED, -1);
       end
+      // Saturation in the last fold of an interval's last sample only
+      "late_saturation": begin
+        run_job(KIND_LATE, -1);
+        run_job(KIND_RANDOM, -1);
+      end
       "reset": begin
         resets = pick(2, 4);
         for (int r = 0; r < resets; r++) begin
@@ -909,6 +937,9 @@ module tb_mf;
     end
     if (test_name == "strong" && (saturated_descs == 0 || clipped_descs == 0)) begin
       fail("the strong job neither saturated nor clipped");
+    end
+    if (test_name == "late_saturation" && saturated_descs != 1) begin
+      fail($sformatf("%0d saturated descriptors, expected 1", saturated_descs));
     end
 
     $display(
