@@ -309,7 +309,8 @@ module pa_mf
   assign fold_step = sweep_busy && !sweep_end;
   assign sweep_reads = (sweep_kind == SWEEP_SAMPLE) && !sweep_first;
   assign fold_next = sweep_start ? '0 : fold_step ? sweep_fold + 1'b1 : sweep_fold;
-  assign free_next = !sweep_start && (!sweep_busy || sweep_end || (sweep_ending && !sweep_describes));
+  assign free_next = !sweep_start &&
+      (!sweep_busy || sweep_end || (sweep_ending && !sweep_describes));
   assign used_next = !fifo_next_empty && !fifo_next_head.end_token;
   assign sample_next = free_next && used_next;
   assign read_next = sweep_start ? start_sample : fold_step && (sweep_kind == SWEEP_SAMPLE);

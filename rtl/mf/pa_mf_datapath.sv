@@ -39,6 +39,7 @@ module pa_mf_datapath
   logic [NUM_LANES-1:0] lane_saturated;
   logic [NUM_LANES-1:0] lane_clipped;
   logic                 accumulated;
+  logic                 dumped;
 
   // ---- Accumulator RAM ----
   // Rows 0 to 15 and 16 to 31 are the two halves. A row is written three
@@ -79,17 +80,20 @@ module pa_mf_datapath
   end
 
   // ---- Saturation and clipping events ----
-  // The lanes' saturation flags come a cycle after their add stage.
+  // The lanes' saturation flags come a cycle after their add stage and
+  // their clipping flags with the row.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accumulated <= 1'b0;
       sat_event   <= 1'b0;
-      clip_event  <= 1'b0;
+      dumped      <= 1'b0;
     end else begin
       accumulated <= accumulate;
       sat_event   <= accumulated && (|lane_saturated);
-      clip_event  <= dumping && (|lane_clipped);
+      dumped      <= dumping;
     end
   end
+
+  assign clip_event = dumped && (|lane_clipped);
 
 endmodule

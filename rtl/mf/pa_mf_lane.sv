@@ -20,8 +20,8 @@ module pa_mf_lane
     input  logic        [         3:0] prescale,
     input  logic                       round,
     output logic        [ 2*ACC_W-1:0] write_word,
-    output logic                       clipped,
     // Row stage
+    output logic                       clipped,
     output logic        [2*DUMP_W-1:0] dump_word
 );
 
@@ -31,15 +31,17 @@ module pa_mf_lane
   localparam logic signed [ACC_W-1:0] ACC_LOW = -ACC_W'(ACC_MAX);
   localparam logic signed [DUMP_W-1:0] DUMP_HIGH = DUMP_W'(DUMP_MAX);
   localparam logic signed [DUMP_W-1:0] DUMP_LOW = -DUMP_W'(DUMP_MAX);
-  localparam logic signed [ACC_W:0] ROUND_ONE = (ACC_W + 1)'(1);
-  localparam logic signed [ACC_W:0] BYTE_MAX = (ACC_W + 1)'(DUMP_MAX);
-  localparam logic signed [ACC_W:0] BYTE_MIN = -(ACC_W + 1)'(DUMP_MAX);
+  localparam logic signed [ACC_W-1:0] BYTE_MAX = ACC_W'(DUMP_MAX);
+  localparam logic signed [ACC_W-1:0] BYTE_MIN = -ACC_W'(DUMP_MAX);
+  localparam logic signed [ACC_W-1:0] HALF_MAX = ACC_W'(2 * DUMP_MAX + 1);
+  localparam logic signed [ACC_W-1:0] HALF_MIN = -ACC_W'(2 * DUMP_MAX + 2);
 
   logic [2*ACC_W-1:0] read_q;
   logic               replica_q;
   logic [        1:0] part_saturated;
   logic               saturated_q;
   logic [        1:0] part_clipped;
+  logic               clipped_q;
 
   // ---- Read registers ----
   always_ff @(posedge clk) begin
@@ -58,7 +60,7 @@ module pa_mf_lane
     logic signed [ ACC_W-1:0] accumulated;
     logic signed [ ACC_W-1:0] staged_q;
     logic signed [ ACC_W-1:0] prescaled;
-    logic signed [   ACC_W:0] rounded;
+    logic        [DUMP_W-1:0] rounded;
     logic                     clip_high;
     logic                     clip_low;
     logic signed [DUMP_W-1:0] clamped;
@@ -83,10 +85,16 @@ module pa_mf_lane
 
     // Write stage
     assign prescaled = staged_q >>> prescale;
-    assign rounded = round ? ((ACC_W + 1)'(prescaled) + ROUND_ONE) >>> 1 : (ACC_W + 1)'(prescaled);
-    assign clip_high = (rounded > BYTE_MAX);
-    assign clip_low = (rounded < BYTE_MIN);
-    assign clamped = clip_high ? DUMP_HIGH : clip_low ? DUMP_LOW : $signed(rounded[DUMP_W-1:0]);
+
+    // The dump halves the value shifted by one less and adds the bit that
+    // the halving drops. Clipping is decided ahead of that add, so that its
+    // carry stays off the path to the flag: a rounded value clips exactly
+    // when the value shifted by one less is at least 255 or at most -256. A
+    // value that does not clip needs only its low bits.
+    assign rounded = round ? prescaled[DUMP_W:1] + DUMP_W'(prescaled[0]) : prescaled[DUMP_W-1:0];
+    assign clip_high = round ? (prescaled >= HALF_MAX) : (prescaled > BYTE_MAX);
+    assign clip_low = round ? (prescaled <= HALF_MIN) : (prescaled < BYTE_MIN);
+    assign clamped = clip_high ? DUMP_HIGH : clip_low ? DUMP_LOW : $signed(rounded);
     assign part_clipped[part] = clip_high || clip_low;
 
     always_ff @(posedge clk) begin
@@ -97,14 +105,16 @@ module pa_mf_lane
     assign dump_word[part*DUMP_W+:DUMP_W] = $unsigned(dump_q);
   end
 
-  // ---- Saturation flag ----
-  // The flag leaves from a flop, a cycle after its add, so that the OR over
-  // all lanes does not follow the operands' fan-out and the carry chain.
+  // ---- Saturation and clipping flags ----
+  // Each flag leaves from a flop, a cycle after its stage, so that the OR
+  // over all lanes does not follow the operands' fan-out and the carry
+  // chain or the shifter.
   always_ff @(posedge clk) begin
     saturated_q <= |part_saturated;
+    clipped_q   <= |part_clipped;
   end
 
   assign saturated = saturated_q;
-  assign clipped   = |part_clipped;
+  assign clipped   = clipped_q;
 
 endmodule

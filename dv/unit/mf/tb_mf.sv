@@ -28,6 +28,7 @@ module tb_mf;
   localparam int SUSTAINED_INTERVALS = 16;
   localparam int SUSTAINED_PASSES = 4;
   localparam int SHORT_LENGTHS[3] = '{1, 2, 4};
+  localparam int ROUND_EDGE_LENGTHS[3] = '{2 * DUMP_MAX, 2 * DUMP_MAX + 1, 2 * DUMP_MAX + 2};
 
   typedef enum int {
     KIND_RANDOM,
@@ -37,7 +38,8 @@ module tb_mf;
     KIND_EDGE,
     KIND_SHORT,
     KIND_SUSTAINED,
-    KIND_LATE
+    KIND_LATE,
+    KIND_ROUND_EDGE
   } job_kind_e;
 
   typedef enum int {
@@ -271,6 +273,10 @@ module tb_mf;
     if (kind == KIND_EDGE) begin
       cfg.dump_shift = '0;
     end
+    if (kind == KIND_ROUND_EDGE) begin
+      cfg.npart      = NPART_W'(MIN_PARTIALS);
+      cfg.dump_shift = 4'd1;
+    end
     if (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_LATE) begin
       cfg.npart      = NPART_W'(MIN_PARTIALS);
       cfg.dump_shift = 4'(pick(0, 7));
@@ -378,6 +384,11 @@ module tb_mf;
     if (kind == KIND_SHORT) begin
       interval_length = int'(cfg.npart) * short_samples;
     end
+    if (kind == KIND_ROUND_EDGE) begin
+      passes          = 1;
+      intervals       = 1;
+      interval_length = int'(cfg.npart) * short_samples;
+    end
     if (kind == KIND_LATE) begin
       passes          = 1;
       intervals       = 1;
@@ -394,9 +405,7 @@ module tb_mf;
       abort_at = STRONG_LENGTH + pick(1, 200);
     end else if (kind == KIND_EXACT) begin
       abort_at = EXACT_LENGTH + pick(1, 200);
-    end else if (kind != KIND_EDGE && kind != KIND_SUSTAINED && kind != KIND_LATE && pick(
-            0, 3
-        ) == 0) begin
+    end else if (kind inside {KIND_RANDOM, KIND_SIGNAL, KIND_SHORT} && pick(0, 3) == 0) begin
       abort_at = pick(1, used_total - 1);
     end
     signal_hyp = pick(0, NUM_HYP - 1);
@@ -416,11 +425,12 @@ module tb_mf;
       bit       acc_sat = 1'b0;
       bit       dump_clip = 1'b0;
       int       intervals_done = 0;
+      bit       zero_replica;
 
-      stream.bits = new[pass_length + NUM_HYP];
+      zero_replica = kind inside {KIND_STRONG, KIND_EXACT, KIND_EDGE, KIND_LATE, KIND_ROUND_EDGE};
+      stream.bits  = new[pass_length + NUM_HYP];
       foreach (stream.bits[r]) begin
-        stream.bits[r] = (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_EDGE ||
-                          kind == KIND_LATE) ? 1'b0 : 1'($urandom());
+        stream.bits[r] = zero_replica ? 1'b0 : 1'($urandom());
       end
 
       // One replica bit keeps the first 15 folds off saturation in the last
@@ -498,7 +508,7 @@ module tb_mf;
               x_q = (part == int'(cfg.npart) - 1) ? -4'sd8 : -4'sd7;
             end
             // Dumps plus and minus 127 exactly, which is no clipping
-            KIND_EDGE: begin
+            KIND_EDGE, KIND_ROUND_EDGE: begin
               x_i = 4'sd1;
               x_q = -4'sd1;
             end
@@ -906,6 +916,15 @@ module tb_mf;
         short_samples = 4;
         run_job(KIND_SUSTAINED, -1);
       end
+      // Sums of 254, 255 and 256 at a dump shift of one, on both sides of
+      // the rounded clipping threshold
+      "round_edge": begin
+        foreach (ROUND_EDGE_LENGTHS[k]) begin
+          short_samples = ROUND_EDGE_LENGTHS[k];
+          run_job(KIND_ROUND_EDGE, -1);
+        end
+        run_job(KIND_RANDOM, -1);
+      end
       // Saturation in the last fold of an interval's last sample only
       "late_saturation": begin
         run_job(KIND_LATE, -1);
@@ -937,6 +956,9 @@ module tb_mf;
     end
     if (test_name == "strong" && (saturated_descs == 0 || clipped_descs == 0)) begin
       fail("the strong job neither saturated nor clipped");
+    end
+    if (test_name == "round_edge" && clipped_descs != 2) begin
+      fail($sformatf("%0d clipped descriptors, expected 2", clipped_descs));
     end
     if (test_name == "late_saturation" && saturated_descs != 1) begin
       fail($sformatf("%0d saturated descriptors, expected 1", saturated_descs));

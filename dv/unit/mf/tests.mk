@@ -13,5 +13,6 @@ TESTS += mf:strong:1:default
 TESTS += mf:fast:1:default
 TESTS += mf:fast:2:default
 TESTS += mf:late_saturation:1:default
+TESTS += mf:round_edge:1:default
 TESTS += mf:reset:1:default
 TESTS += mf:reset:2:default
