@@ -124,6 +124,7 @@ module tb_mf;
   int                   backlog;
   int                   job_count;
   int                   short_samples;
+  int                   forced_shift;
   logic     [SEQ_W-1:0] job_seq;
 
   task automatic fail(input string message);
@@ -280,6 +281,9 @@ module tb_mf;
     if (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_LATE) begin
       cfg.npart      = NPART_W'(MIN_PARTIALS);
       cfg.dump_shift = 4'(pick(0, 7));
+    end
+    if (forced_shift >= 0) begin
+      cfg.dump_shift = 4'(forced_shift);
     end
     cfg.mag_shift = 4'($urandom());
     cfg.excl      = 4'($urandom());
@@ -870,6 +874,7 @@ module tb_mf;
     pace              = PACE_NORMAL;
     resampler_phase   = 32'h8000_0000;
     short_samples     = 1;
+    forced_shift      = -1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
     end
@@ -917,12 +922,18 @@ module tb_mf;
         run_job(KIND_SUSTAINED, -1);
       end
       // Sums of 254, 255 and 256 at a dump shift of one, on both sides of
-      // the rounded clipping threshold
+      // the rounded clipping threshold, and sums of plus and minus 32,767
+      // at dump shifts of zero and one
       "round_edge": begin
         foreach (ROUND_EDGE_LENGTHS[k]) begin
           short_samples = ROUND_EDGE_LENGTHS[k];
           run_job(KIND_ROUND_EDGE, -1);
         end
+        for (int shift = 0; shift < 2; shift++) begin
+          forced_shift = shift;
+          run_job(KIND_EXACT, -1);
+        end
+        forced_shift = -1;
         run_job(KIND_RANDOM, -1);
       end
       // Saturation in the last fold of an interval's last sample only
@@ -957,8 +968,8 @@ module tb_mf;
     if (test_name == "strong" && (saturated_descs == 0 || clipped_descs == 0)) begin
       fail("the strong job neither saturated nor clipped");
     end
-    if (test_name == "round_edge" && clipped_descs != 2) begin
-      fail($sformatf("%0d clipped descriptors, expected 2", clipped_descs));
+    if (test_name == "round_edge" && clipped_descs < 4) begin
+      fail($sformatf("%0d clipped descriptors, expected at least 4", clipped_descs));
     end
     if (test_name == "late_saturation" && saturated_descs != 1) begin
       fail($sformatf("%0d saturated descriptors, expected 1", saturated_descs));
