@@ -18,8 +18,8 @@ Item   Failing case                                  Severity  Fix              
 =====  ============================================  ========  ==============================================  ==========================
 DR-1   One BPSK(10) pass with P = 13, K = 8 and an   High      The schedule tags the last sample of every      bpsk10_single,
        empty queue. The last partial is closed only            partial, interval, pass and job, and the        back_to_back_jobs
-       by a sample that is never selected, so there            filter dumps right after sweeping it. Clear
-       is no dump, no report and no job end.                   sweeps run only after reset and abort.
+       by a sample that is never selected, so there            filter dumps the partial from the sweep of
+       is no dump, no report and no job end.                   that sample.
 DR-2   Job A (P = 13, magnitude shift 5, X = 3) is   High      An interval descriptor with the job's settings  back_to_back_jobs
        followed by job B (P = 16, shift 2, X = 0).             travels with the last dump of each interval
        A's last interval is processed with B's                 through the FFT, accumulation and peak search.
