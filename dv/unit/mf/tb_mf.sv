@@ -16,22 +16,36 @@ module tb_mf;
   localparam int ERROR_LIMIT = 10;
   localparam int STRONG_LENGTH = 4_700;
   localparam int EXACT_LENGTH = ACC_MAX / 7;
+  localparam int LATE_LENGTH = (ACC_MAX + 1) / 8;
   localparam int SAMPLE_BITS = $bits(pa_sample_t);
   localparam int RECORD_BITS = $bits(pa_passrec_t);
   localparam int CFG_BITS = $bits(pa_mfcfg_t);
   localparam int TAG_BITS = $bits(pa_tag_t);
+  localparam int STROBE_CYCLES = 5;
+  // Code-rate word, code Doppler and 255 Doppler steps, each at its limit
+  localparam logic [31:0] FASTEST_RATE =
+      RATE_MAX + 32'(CDOPP_START_MAX) + 32'(255 * CDOPP_STEP_MAX);
+  localparam int SUSTAINED_INTERVALS = 16;
+  localparam int SUSTAINED_PASSES = 4;
+  localparam int SHORT_LENGTHS[3] = '{1, 2, 4};
+  localparam int ROUND_EDGE_LENGTHS[3] = '{2 * DUMP_MAX, 2 * DUMP_MAX + 1, 2 * DUMP_MAX + 2};
 
   typedef enum int {
     KIND_RANDOM,
     KIND_SIGNAL,
     KIND_STRONG,
     KIND_EXACT,
-    KIND_EDGE
+    KIND_EDGE,
+    KIND_SHORT,
+    KIND_SUSTAINED,
+    KIND_LATE,
+    KIND_ROUND_EDGE
   } job_kind_e;
 
   typedef enum int {
     PACE_NORMAL,
-    PACE_BURST
+    PACE_BURST,
+    PACE_RESAMPLED
   } pace_e;
 
   // --------------------------------------------------------------------------
@@ -109,6 +123,8 @@ module tb_mf;
   int                   aborted_descs;
   int                   backlog;
   int                   job_count;
+  int                   short_samples;
+  int                   forced_shift;
   logic     [SEQ_W-1:0] job_seq;
 
   task automatic fail(input string message);
@@ -258,9 +274,16 @@ module tb_mf;
     if (kind == KIND_EDGE) begin
       cfg.dump_shift = '0;
     end
-    if (kind == KIND_STRONG || kind == KIND_EXACT) begin
+    if (kind == KIND_ROUND_EDGE) begin
+      cfg.npart      = NPART_W'(MIN_PARTIALS);
+      cfg.dump_shift = 4'd1;
+    end
+    if (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_LATE) begin
       cfg.npart      = NPART_W'(MIN_PARTIALS);
       cfg.dump_shift = 4'(pick(0, 7));
+    end
+    if (forced_shift >= 0) begin
+      cfg.dump_shift = 4'(forced_shift);
     end
     cfg.mag_shift = 4'($urandom());
     cfg.excl      = 4'($urandom());
@@ -362,13 +385,31 @@ module tb_mf;
       intervals       = 1;
       interval_length = int'(cfg.npart) * DUMP_MAX;
     end
+    if (kind == KIND_SHORT) begin
+      interval_length = int'(cfg.npart) * short_samples;
+    end
+    if (kind == KIND_ROUND_EDGE) begin
+      passes          = 1;
+      intervals       = 1;
+      interval_length = int'(cfg.npart) * short_samples;
+    end
+    if (kind == KIND_LATE) begin
+      passes          = 1;
+      intervals       = 1;
+      interval_length = int'(cfg.npart) * LATE_LENGTH;
+    end
+    if (kind == KIND_SUSTAINED) begin
+      passes          = SUSTAINED_PASSES;
+      intervals       = SUSTAINED_INTERVALS;
+      interval_length = int'(cfg.npart) * short_samples;
+    end
     used_total = passes * intervals * interval_length;
     abort_at   = -1;
     if (kind == KIND_STRONG) begin
       abort_at = STRONG_LENGTH + pick(1, 200);
     end else if (kind == KIND_EXACT) begin
       abort_at = EXACT_LENGTH + pick(1, 200);
-    end else if (kind != KIND_EDGE && pick(0, 3) == 0) begin
+    end else if (kind inside {KIND_RANDOM, KIND_SIGNAL, KIND_SHORT} && pick(0, 3) == 0) begin
       abort_at = pick(1, used_total - 1);
     end
     signal_hyp = pick(0, NUM_HYP - 1);
@@ -388,11 +429,19 @@ module tb_mf;
       bit       acc_sat = 1'b0;
       bit       dump_clip = 1'b0;
       int       intervals_done = 0;
+      bit       zero_replica;
 
-      stream.bits = new[pass_length + NUM_HYP];
+      zero_replica = kind inside {KIND_STRONG, KIND_EXACT, KIND_EDGE, KIND_LATE, KIND_ROUND_EDGE};
+      stream.bits  = new[pass_length + NUM_HYP];
       foreach (stream.bits[r]) begin
-        stream.bits[r] = (kind == KIND_STRONG || kind == KIND_EXACT || kind == KIND_EDGE) ?
-            1'b0 : 1'($urandom());
+        stream.bits[r] = zero_replica ? 1'b0 : 1'($urandom());
+      end
+
+      // One replica bit keeps the first 15 folds off saturation in the last
+      // partial, so that only the last fold saturates, with the interval's
+      // last sample.
+      if (kind == KIND_LATE) begin
+        stream.bits[(int'(cfg.npart)-1)*LATE_LENGTH+NUM_HYP-NUM_LANES-1] = 1'b1;
       end
 
       // Selections of a held pass, which the filter must ignore
@@ -458,8 +507,12 @@ module tb_mf;
               x_i = 4'sd7;
               x_q = -4'sd7;
             end
+            KIND_LATE: begin
+              x_i = 4'sd7;
+              x_q = (part == int'(cfg.npart) - 1) ? -4'sd8 : -4'sd7;
+            end
             // Dumps plus and minus 127 exactly, which is no clipping
-            KIND_EDGE: begin
+            KIND_EDGE, KIND_ROUND_EDGE: begin
               x_i = 4'sd1;
               x_q = -4'sd1;
             end
@@ -544,19 +597,34 @@ module tb_mf;
   // --------------------------------------------------------------------------
   // Driver
   // --------------------------------------------------------------------------
-  pace_e pace;
+  pace_e        pace;
+  logic  [31:0] resampler_phase;
 
-  // Gap to the next sample, kept within the specification's budget of 16
-  // cycles a sample and 16 a dump. Any slower filter overflows its FIFO. The
-  // burst pace runs at that budget exactly, so that a push meets a full FIFO
-  // in the cycle that the filter pops it. A sample that finds the filter
-  // idle costs one more cycle, the write into its FIFO.
+  // Strobes every fifth cycle and a selection at each carry of the resampler
+  // phase, as the front end makes them at the fastest rate
+  function automatic int resampled_gap();
+    logic carry;
+    int   strobes = 0;
+    do begin
+      {carry, resampler_phase} = {1'b0, resampler_phase} + {1'b0, FASTEST_RATE};
+      strobes++;
+    end while (!carry);
+    return strobes * STROBE_CYCLES;
+  endfunction
+
+  // Gap to the next sample, kept within the filter's budget of 16 cycles a
+  // sample and one more after each descriptor. Any slower filter overflows
+  // its FIFO. The burst pace runs at that budget exactly, so that a push
+  // meets a full FIFO in the cycle that the filter pops it. A sample that
+  // finds the filter idle costs one more cycle, the write into its FIFO. The
+  // resampled pace takes the gaps of the fastest resampled rate and never
+  // waits for the filter.
   function automatic int choose_gap(input mf_item item);
     int service = SWEEP_CYCLES;
     int limit = (pace == PACE_BURST) ? BACKLOG_MAX : BACKLOG_MAX - SWEEP_CYCLES;
     int gap;
-    if (item.sample.tag.last_part || item.end_token) begin
-      service += SWEEP_CYCLES;
+    if (item.sample.tag.last_int || item.end_token) begin
+      service += 1;
     end
     if (!item.sample.tag.use_sample && !item.end_token) begin
       service = 0;
@@ -565,9 +633,10 @@ module tb_mf;
     end
     case (pace)
       PACE_BURST: gap = MIN_GAP;
+      PACE_RESAMPLED: gap = resampled_gap();
       default: gap = (pick(0, 40) == 0) ? pick(40, 300) : pick(MIN_GAP, MIN_GAP + service / 2 + 12);
     endcase
-    if (backlog + service - gap > limit) begin
+    if (pace != PACE_RESAMPLED && backlog + service - gap > limit) begin
       gap = backlog + service - limit;
     end
     if (gap < MIN_GAP) begin
@@ -664,7 +733,7 @@ module tb_mf;
     expected_descs.delete();
     job_ends_expected = 0;
     job_ends_seen     = 0;
-    backlog           = SWEEP_CYCLES;
+    backlog           = 0;
     present(null);
     @(posedge clk);
     rst_n <= 1'b1;
@@ -797,12 +866,15 @@ module tb_mf;
     saturated_descs   = 0;
     clipped_descs     = 0;
     aborted_descs     = 0;
-    backlog           = SWEEP_CYCLES;
+    backlog           = 0;
     job_count         = 0;
     job_seq           = '0;
     reset_cycles      = 0;
     preload_request   = null;
     pace              = PACE_NORMAL;
+    resampler_phase   = 32'h8000_0000;
+    short_samples     = 1;
+    forced_shift      = -1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
     end
@@ -836,6 +908,39 @@ module tb_mf;
         run_job(KIND_SIGNAL, -1);
         run_job(KIND_RANDOM, -1);
       end
+      // One, two and four samples a partial at the fastest resampled rate,
+      // then a job long enough to show a filter that falls behind
+      "fast": begin
+        pace = PACE_RESAMPLED;
+        foreach (SHORT_LENGTHS[k]) begin
+          short_samples = SHORT_LENGTHS[k];
+          for (int n = 0; n < 3; n++) begin
+            run_job(KIND_SHORT, -1);
+          end
+        end
+        short_samples = 4;
+        run_job(KIND_SUSTAINED, -1);
+      end
+      // Sums of 254, 255 and 256 at a dump shift of one, on both sides of
+      // the rounded clipping threshold, and sums of plus and minus 32,767
+      // at dump shifts of zero and one
+      "round_edge": begin
+        foreach (ROUND_EDGE_LENGTHS[k]) begin
+          short_samples = ROUND_EDGE_LENGTHS[k];
+          run_job(KIND_ROUND_EDGE, -1);
+        end
+        for (int shift = 0; shift < 2; shift++) begin
+          forced_shift = shift;
+          run_job(KIND_EXACT, -1);
+        end
+        forced_shift = -1;
+        run_job(KIND_RANDOM, -1);
+      end
+      // Saturation in the last fold of an interval's last sample only
+      "late_saturation": begin
+        run_job(KIND_LATE, -1);
+        run_job(KIND_RANDOM, -1);
+      end
       "reset": begin
         resets = pick(2, 4);
         for (int r = 0; r < resets; r++) begin
@@ -862,6 +967,12 @@ module tb_mf;
     end
     if (test_name == "strong" && (saturated_descs == 0 || clipped_descs == 0)) begin
       fail("the strong job neither saturated nor clipped");
+    end
+    if (test_name == "round_edge" && clipped_descs < 4) begin
+      fail($sformatf("%0d clipped descriptors, expected at least 4", clipped_descs));
+    end
+    if (test_name == "late_saturation" && saturated_descs != 1) begin
+      fail($sformatf("%0d saturated descriptors, expected 1", saturated_descs));
     end
 
     $display(
