@@ -605,7 +605,7 @@ Item                                   Figure
 ====================================== ==========================================
 Resampled rate                         at most one sample every 19.6 cycles
 FIR                                    32 taps in 16 cycles per output
-Filter                                 16 cycles per sample, 16 per partial dump
+Filter                                 16 cycles per sample, 1 more per interval
 FFT                                    about 16,400 cycles per interval, whatever P
 Report                                 within 20,000 cycles of the last selection
 Window load                            about 1,100 cycles, at most 1,200
