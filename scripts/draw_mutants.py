@@ -340,6 +340,23 @@ def shuf(items, count, source):
     return result.stdout.split()
 
 
+# ---- Lines of earlier rows ----
+# A row keeps the line number of its draw, and later edits move the line.
+# Reverse blame from the commit of the row gives its number now, as the
+# mutant run finds it, so a new row never lands on the line of an old one.
+def line_now(table, table_line, file, line):
+    def git(*arguments):
+        return subprocess.run(["git", *arguments], cwd=ROOT, capture_output=True, text=True,
+                              check=True).stdout
+    head = git("rev-parse", "HEAD").strip()
+    drawn = git("blame", "--porcelain", "-L", f"{table_line},{table_line}", "--", str(table)).split()[0]
+    if drawn == head or set(drawn) == {"0"}:
+        return line
+    last, now = git("blame", "--porcelain", "--reverse", f"{drawn}..HEAD", "-L", f"{line},{line}",
+                    "--", file).split()[:2]
+    return int(now) if last == head else 0
+
+
 # ---- Draw ----
 def main():
     parser = argparse.ArgumentParser()
@@ -366,7 +383,8 @@ def main():
             fail(f"{name} does not start with the header {' '.join(COLUMNS)}")
         existing = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
 
-    taken = {(row["file"], int(row["line"])) for row in existing}
+    taken = {(row["file"], line) for index, row in enumerate(existing) for line in
+             (int(row["line"]), line_now(name, index + 2, row["file"], int(row["line"])))}
     pool = [row for row in candidates(arguments.block) if (row["file"], row["line"]) not in taken]
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     source = f"{settings['source']}-{next_id}" if existing else settings["source"]
