@@ -60,6 +60,38 @@ C4     An abort meant for one job ends the next      Medium    ABORT carries the
                                                                running.
 =====  ============================================  ========  ==============================================  ==========================
 
+The matched filter's change to dump each partial from the sweep of its last
+sample, in place of a dump sweep after it, was reviewed in the same way from
+the requirements, the architecture, the interface specification and the plan
+of the change. The reviewer recomputed the sample FIFO's bound, 16 N_I + 1
+cycles per interval and a report latency of about 16,550 cycles, and found
+them to close. Its findings are given in the following table, with the unit
+tests of ``dv/unit/mf`` and the assertions of the filter's bound checker that
+cover them.
+
+=====  ============================================  ========  ==============================================  ==========================
+Item   Failing case                                  Severity  Fix                                             Covering test
+=====  ============================================  ========  ==============================================  ==========================
+MF-1   A dump shift of 0 shifts by -1, and a sum of  Medium    A dump shift of 0 neither shifts nor rounds,    mf:round_edge (sums of
+       32,767 at a dump shift of 1 rounds to                   and the round is taken in 17 bits before the    plus and minus 32,767 at
+       32,768 and dumps as -127.                               clamp.                                          shifts 0 and 1)
+MF-2   A last sample's folds 12 to 15 are still in   Low       The first and last flags, the kind and the      rows_part_index of the
+       flight when the next partial's first sample             partial index travel with each fold from its    filter checker, mf:fast
+       starts. Flags taken from the sweep would add            read to its row.                                (one sample a partial)
+       them onto zero or send them as the next
+       partial.
+MF-3   The FIFO bound was argued up to a resampler   Low       The bound is argued up to 0x411F_F000 and       mf:fast (seeds 1 and 2,
+       word of 0x4110_0000, and a descriptor's idle            allows the step of two. The FIFO holds at most  word 0x411F_F000),
+       cycle followed by a 15-cycle gap raises the             one sample at every word the specification      sample_fifo_no_overflow
+       lag by two.                                             allows.
+MF-4   Section 9 of the specification still counts   Low       Section 9 gives 16 cycles a sample and one      partials_sustained
+       16 cycles for a dump sweep after every                  more an interval.
+       partial.
+MF-5   The plan let an end token both read and       Low       An end token takes 16 cycles, toggles the       ram_write_from_sample,
+       write the accumulators and touch neither.               ping-pong half and touches neither the RAM nor  ram_read_continues_partial
+                                                               the window.                                     of the filter checker
+=====  ============================================  ========  ==============================================  ==========================
+
 2 Pasilla-TRK findings
 ======================
 
