@@ -399,8 +399,8 @@ short_job gl-test      one pass of K = 2 at P = 8 on a random 3,600-chip code at
 4.2 Unit tests of rare events
 -----------------------------
 
-Two events of the design are too rare or too long for the top-level tests, and
-unit testbenches reach them instead. Each unit testbench takes its expected
+Three events of the design are too rare or too long for the top-level tests,
+and unit testbenches reach them instead. Each unit testbench takes its expected
 values from its own model, and ``make test`` runs them with the rest of the
 test list. They are given in the following table.
 
@@ -417,6 +417,10 @@ of a secondary index                               last, half the jobs get an ab
 Carry into the upper     ``index_counter:random``  Counters of 12 bits (6 low) and 9 bits (4 low) with strobes
 half of the input index                            from every cycle to one in eight and random resets, compared
                                                    with a plain counter in every cycle, and both must wrap.
+Resampler phase exactly  ``frontend:exact_rates``  Front-end jobs whose rate words (0x4000_0000, 0x2000_0000,
+on its carry edge                                  0x1000_0000 and 0x4100_0000) bring the phase of the
+                                                   resampler's NCO exactly to its carry edge, every selection
+                                                   compared with the testbench's own NCO.
 ======================== ========================= ============================================================
 
 The 48-bit index of the front end first carries into its upper half after

@@ -184,7 +184,16 @@ module tb_frontend;
     return result;
   endfunction
 
+  // Words whose phase lands exactly on the carry edge, such as 0x4000_0000
+  // for BPSK(10) at two samples a chip without code Doppler
+  localparam logic [31:0] EXACT_RATES[4] = '{32'h4000_0000, 32'h2000_0000, 32'h1000_0000, 32'h4100_0000};
+
+  bit exact_rates;
+
   function automatic logic [31:0] random_rate();
+    if (exact_rates) begin
+      return EXACT_RATES[$urandom_range(0, 3)];
+    end
     if ($urandom_range(0, 99) < 75) begin
       return FAST_RATE_LOW + $urandom_range(0, int'(FAST_RATE_HIGH - FAST_RATE_LOW));
     end
@@ -595,6 +604,7 @@ module tb_frontend;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "random";
     end
+    exact_rates = (test_name == "exact_rates");
     $display("tb_frontend: test %s, blanking %0d, %0d jobs", test_name, BLANKING_EN, JOBS);
 
     errors          = 0;

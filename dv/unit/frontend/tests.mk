@@ -7,3 +7,5 @@ TESTS += frontend:random:2:default
 TESTS += frontend:random:3:default
 TESTS += frontend:random:1:minimal
 TESTS += frontend:random:2:minimal
+TESTS += frontend:exact_rates:1:default
+TESTS += frontend:exact_rates:2:minimal
