@@ -23,10 +23,16 @@ export SDC_FILE           = $(SYN_DIR)/pa_top.sdc
 
 # ---- Corners ----
 # Timing closes at the slow corner and hold is checked at the fast one too.
+# The constraints give each corner its own port latencies, so the stages
+# that repair hold time each corner as a scene of its own mode
+# (timing_modes.tcl). The stages before the clock tree time the slow corner
+# alone, with the envelope of both corners' port latencies.
 export CORNER       = WC
-export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export PRE_CTS_TCL          = $(SYN_DIR)/timing_modes.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/timing_modes.tcl
 
 # ---- Macros ----
 MACRO_NAMES = fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46

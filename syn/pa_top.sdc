@@ -27,14 +27,16 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # clk_ports, which carries the insertion delay of the unit's own tree. Its
 # latency is a source latency, because the flow propagates every clock once
 # the tree is built and then drops network latencies. Until then clk carries
-# the slow corner's figure as network latency.
+# the figure of the corner as network latency.
 #
-# A latency in the SDC cannot differ by corner, and the tree is about twice
-# as slow at the slow corner. The virtual clock takes the fast corner's
-# figure, where hold binds, and every maximum port delay is moved by the
-# difference, so that setup is judged with the slow corner's figure, where
-# setup binds. At the other corner each check keeps at least the margin it
-# has where it binds, because every delay of the fast corner is the shorter.
+# The tree is about twice as slow at the slow corner, and a latency cannot
+# differ by corner within one set of constraints. The variable timing_corner
+# therefore names the corner whose figures apply (WC or BC), and the router
+# and the sign-off read this file once for each corner into a timing mode of
+# its own. A tool that reads it once, with timing_corner unset, gets the
+# envelope of both corners, from the early end of the fast corner's range to
+# the late end of the slow one's, so every check is at least as strict as at
+# either corner.
 #
 # The following figures are the insertion delays of the flops in the unit
 # layouts at the fast and slow corner (ps). The median of a unit moved from
@@ -72,24 +74,48 @@ set insertion_delays {
   pa_trk               {135 265}
   pa_mit               {100 195}
 }
-set insertion_spread 20.0
+set fast_spread 20.0
+set slow_spread 40.0
 
 # The name is an object in synthesis and a string in the router.
 set design [current_design]
 catch {set design [get_name $design]}
-set insertion_fast  [lindex [dict get $insertion_delays $design] 0]
-set insertion_slow  [lindex [dict get $insertion_delays $design] 1]
-set insertion_shift [expr {$insertion_slow - $insertion_fast}]
+set insertion_fast [lindex [dict get $insertion_delays $design] 0]
+set insertion_slow [lindex [dict get $insertion_delays $design] 1]
 
-set_clock_latency $insertion_slow [get_clocks clk]
+if {![info exists timing_corner]} {
+  set timing_corner {}
+}
+switch -- $timing_corner {
+  WC {
+    set network_latency $insertion_slow
+    set latency_early   [expr {$insertion_slow - $slow_spread}]
+    set latency_late    [expr {$insertion_slow + $slow_spread}]
+  }
+  BC {
+    set network_latency $insertion_fast
+    set latency_early   [expr {$insertion_fast - $fast_spread}]
+    set latency_late    [expr {$insertion_fast + $fast_spread}]
+  }
+  {} {
+    set network_latency $insertion_slow
+    set latency_early   [expr {$insertion_fast - $fast_spread}]
+    set latency_late    [expr {$insertion_slow + $slow_spread}]
+  }
+  default {
+    error "pa_top.sdc: timing_corner must be WC, BC or unset, not $timing_corner"
+  }
+}
+
+set_clock_latency $network_latency [get_clocks clk]
 
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_ports]
 set_clock_uncertainty -hold  $port_hold_uncertainty [get_clocks clk_ports]
 set_clock_uncertainty -hold  $port_hold_uncertainty -from [get_clocks clk_ports] -to [get_clocks clk]
 set_clock_uncertainty -hold  $port_hold_uncertainty -from [get_clocks clk] -to [get_clocks clk_ports]
-set_clock_latency -source -early [expr {$insertion_fast - $insertion_spread}] [get_clocks clk_ports]
-set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [get_clocks clk_ports]
+set_clock_latency -source -early $latency_early [get_clocks clk_ports]
+set_clock_latency -source -late  $latency_late  [get_clocks clk_ports]
 
 # ---- Boundary budgets ----
 # Every unit port is one side of a boundary between two units, and both
@@ -102,19 +128,19 @@ set_clock_latency -source -late  [expr {$insertion_fast + $insertion_spread}] [g
 # clock-to-output time of the library's flops at the fast corner. The driver
 # must deliver that time after the late end of the range, so its minimum
 # output delay is the port hold uncertainty less that figure. The two sides
-# together cover the whole range of 40 ps between the two flops.
+# together cover the whole range between the two flops, 40 ps at the fast
+# corner and 80 ps at the slow one.
 set flop_output_min 25.0
 
 # Setup launches inputs at the late latency and captures outputs at the early
-# one, and the maximum delays add the rest of the slow corner's range.
+# one, and hold the reverse.
 proc port_delays {inputs outputs input_max output_max input_min output_min} {
-  global insertion_shift insertion_spread
   if {[llength $inputs] > 0} {
-    set_input_delay -clock clk_ports -max [expr {$input_max + $insertion_shift + $insertion_spread}] $inputs
+    set_input_delay -clock clk_ports -max $input_max $inputs
     set_input_delay -clock clk_ports -min $input_min $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock clk_ports -max [expr {$output_max - $insertion_shift + $insertion_spread}] $outputs
+    set_output_delay -clock clk_ports -max $output_max $outputs
     set_output_delay -clock clk_ports -min $output_min $outputs
   }
 }

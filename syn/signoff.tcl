@@ -34,20 +34,30 @@ foreach path [list $results_dir/6_final.odb $results_dir/6_final.spef $reports_d
 }
 
 # ---- Design and corners ----
+# Each corner is a scene that times its own libraries against its own mode,
+# the constraints read with that corner's port latencies.
 read_db $results_dir/6_final.odb
-define_corners WC BC
 foreach lib $wc_libs {
-  read_liberty -corner WC $lib
+  read_liberty $lib
 }
 foreach lib $bc_libs {
-  read_liberty -corner BC $lib
+  if {$lib ni $wc_libs} {
+    read_liberty $lib
+  }
 }
-read_sdc $sdc_file
-set_propagated_clock [all_clocks]
+foreach corner {WC BC} {
+  set ::timing_corner $corner
+  read_sdc -mode $corner $sdc_file
+  set_mode $corner
+  set_propagated_clock [all_clocks]
+}
+unset ::timing_corner
 
 # The flow extracts one set of parasitics, so both corners take the same RC.
-read_spef -corner WC $results_dir/6_final.spef
-read_spef -corner BC $results_dir/6_final.spef
+read_spef -name extracted $results_dir/6_final.spef
+define_scene WC -mode WC -liberty $wc_libs -spef extracted
+define_scene BC -mode BC -liberty $bc_libs -spef extracted
+set_mode WC
 
 # ---- Routing ----
 # A signal net with two or more pins needs a wire.
@@ -78,28 +88,58 @@ if {$drc_count > 0} {
 }
 
 # ---- Timing ----
+# Reports of one scene take the clocks of the mode of commands, so each
+# corner's mode is made that mode first.
 set rows {}
 foreach corner {WC BC} {
+  set_mode $corner
   foreach {check min_max} {setup max hold min} {
-    set slack [worst_slack -$min_max -corner $corner]
+    set slack [worst_slack -$min_max -scene $corner]
     lappend rows [format "%-8s %-6s %10.1f" $corner $check $slack]
     if {$slack < 0.0} {
       lappend failures "$check slack $slack ps at $corner"
-      report_checks -corner $corner -path_delay $min_max -group_path_count 5 \
+      report_checks -scenes $corner -path_delay $min_max -group_path_count 5 \
         -format summary -digits 1
     }
   }
 }
 
-check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay
+# ---- Constraint coverage ----
+# The constraints name ports by pattern, so a port that no pattern matches
+# would go untimed. Every warning of the constraint check fails, and so does
+# a line of its report that is neither a warning nor one of the objects
+# that a warning lists.
+foreach corner {WC BC} {
+  set_mode $corner
+  sta::redirect_string_begin
+  set check_error [catch {
+    check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay
+  } check_message]
+  set check_report [sta::redirect_string_end]
+  puts "constraint check at $corner"
+  puts $check_report
+  if {$check_error} {
+    lappend failures "constraint check at $corner did not run: $check_message"
+    continue
+  }
+  foreach line [split $check_report "\n"] {
+    if {[regexp {^Warning: There (?:are|is) (\d+) (.*)\.$} $line -> count what]} {
+      lappend failures "$count $what at $corner"
+    } elseif {![regexp {^(\s+\S+)?\s*$} $line]} {
+      lappend failures "unparsed constraint check line at $corner: $line"
+    }
+  }
+}
+set_mode WC
 
 # ---- Port paths ----
 # The worst paths from the inputs and to the outputs show how much of each
 # boundary budget the unit uses.
 foreach corner {WC BC} {
+  set_mode $corner
   foreach {ends ports} [list from [all_inputs -no_clocks] to [all_outputs]] {
     puts "port paths $ends ports at $corner"
-    report_checks -corner $corner -path_delay min_max -$ends $ports \
+    report_checks -scenes $corner -path_delay min_max -$ends $ports \
       -group_path_count 12 -endpoint_path_count 1 -unique_paths_to_endpoint -format end -digits 1
   }
 }
@@ -108,8 +148,9 @@ foreach corner {WC BC} {
 # The port budgets assume an insertion delay for the flops beyond the ports,
 # which the unit's own tree is compared with here.
 foreach corner {WC BC} {
+  set_mode $corner
   puts "clock tree at $corner"
-  report_clock_latency -clock clk -corner $corner -digits 1
+  report_clock_latency -clock clk -scenes $corner -digits 1
 }
 
 # The assumed figures are the median clock arrivals at the register clock
