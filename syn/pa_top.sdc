@@ -44,9 +44,8 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # fast corner and 35 ps at the slow one, so the virtual clock takes each
 # figure as a range of 20 ps either way at the fast corner and 40 ps at the
 # slow one, with every check on the pessimistic side of the range. Each
-# block takes the figures of its unit with the deepest tree, the channel
-# memory in pa_trk. pa_top keeps the figures that pa_fft had before its
-# layouts set them lower, deeper than those of any of its units.
+# block keeps figures deeper than those of any of its units, pa_top those
+# that pa_fft once had and pa_trk those that pa_trk_chanmem once had.
 #
 # pa_mit has not been laid out, so its figures are an estimate. In the units
 # laid out without large macros (pa_trk_ctrl, pa_frontend, pa_trk_lane,
@@ -57,7 +56,7 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # plus 15 ps and 30 ps.
 set insertion_delays {
   pa_frontend_unit     { 70 135}
-  pa_code_unit         { 95 180}
+  pa_code_unit         { 80 155}
   pa_mf_unit           {125 240}
   pa_fft_unit          {120 215}
   pa_nc_unit           { 90 165}
@@ -66,7 +65,7 @@ set insertion_delays {
   pa_top               {140 255}
   pa_trk_input_unit    { 85 180}
   pa_trk_lane_unit     { 75 155}
-  pa_trk_chanmem_unit  {135 265}
+  pa_trk_chanmem_unit  {125 245}
   pa_trk_code_unit     {105 210}
   pa_trk_comb_unit     { 60 110}
   pa_trk_record_unit   { 55 100}

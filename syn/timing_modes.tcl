@@ -27,7 +27,11 @@ foreach lib $::env(BC_LIB_FILES) {
 }
 
 # ---- Modes and scenes ----
-foreach corner {WC BC} {
+# The fast corner comes first. With the slow corner's scene first, the tree
+# builder delayed the trees of pa_code and pa_trk_chanmem toward the late end
+# of the slow corner's port latency, so that a higher figure would only have
+# moved the tree with it.
+foreach corner {BC WC} {
   set ::timing_corner $corner
   read_sdc -mode $corner $sdc_file
   set_mode $corner
@@ -37,8 +41,8 @@ foreach corner {WC BC} {
 }
 unset ::timing_corner
 
-define_scene WC -mode WC -liberty $::env(WC_LIB_FILES)
 define_scene BC -mode BC -liberty $::env(BC_LIB_FILES)
+define_scene WC -mode WC -liberty $::env(WC_LIB_FILES)
 
 # The stage writes the constraints of the mode of commands at its end, and
 # the next stage reads those before this script replaces them.
