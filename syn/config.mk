@@ -75,6 +75,6 @@ export HOLD_SLACK_MARGIN = 30
 
 # Hold repair after the clock tree may add as many buffers as there are
 # cells. The flow's own repair stops at 20 %, which pa_fft, pa_ctrl and the
-# tracker's input unit, lane and record FIFO pass (see repair_hold.tcl).
+# tracker's input unit and record FIFO pass (see repair_hold.tcl).
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl
