@@ -52,8 +52,10 @@ uncertainty.
 Timing closes at the slow corner (WC, the SS Liberty views of the regular-Vt
 cells) and is also checked at the fast corner (BC, the FF views). After
 routing, ``syn/signoff.tcl`` times the layout again at both corners on the
-extracted parasitics and fails on negative setup or hold slack, on a signal
-net without wires or on a violation in the router's DRC report.
+extracted parasitics. It fails on negative setup or hold slack, on a signal
+net without wires, on a violation in the router's DRC report, and on every
+unconstrained endpoint or port without an input or output delay that the
+timer's constraint check reports at either corner.
 
 3 Port timing
 =============
@@ -66,19 +68,28 @@ on the far side. In the assembled block all these flops hang on one balanced
 clock tree, so the flop beyond a port sees the same clock insertion delay as
 the unit's own flops. The port delays therefore count from the virtual clock
 ``clk_ports``, whose source latency is the insertion delay of the unit's own
-tree. A latency in an SDC file cannot differ by corner, while the tree at the
-slow corner is about twice as slow as at the fast one. The virtual clock takes
-the fast corner's figure, where hold binds, and every maximum port delay is
-moved by the difference to the slow corner's figure, where setup binds.
-Before the clock tree is built, ``clk`` carries the slow corner's figure as
-network latency.
+tree.
 
 The insertion delay of a unit changes from one layout to the next, because
 its placement does. The assumed figures are the middle of the medians seen in
 the unit layouts, and the virtual clock takes each as a range, 20 ps either
-way at the fast corner and 40 ps at the slow one. Every check takes the
-pessimistic end of the range: setup launches inputs at the late end and
-captures outputs at the early end, and hold the reverse.
+way of the fast figure at the fast corner and 40 ps either way of the slow
+figure at the slow corner. Every check takes the pessimistic end of the range
+of its own corner: setup launches inputs at the late end and captures outputs
+at the early end, and hold the reverse.
+
+The tree at the slow corner is about twice as slow as at the fast one, and
+one set of constraints holds one latency. The Tcl variable ``timing_corner``
+therefore selects the corner (WC or BC) whose range ``syn/pa_top.sdc``
+applies. The hold repairs of the layout flow, after the clock tree and after
+global routing, and the sign-off read the file once for each corner into a
+timing mode of its own, and each corner is timed as a scene of its own mode.
+A tool that reads the file once, such as synthesis and the layout steps
+before the clock tree, leaves the variable unset and gets the envelope of
+both corners, from the early end of the fast range to the late end of the
+slow one, which is at least as strict as either corner. Before the clock tree
+is built, ``clk`` carries the figure of the corner as network latency, and
+the slow figure in the envelope.
 
 The following table gives the assumed figures of ``syn/pa_top.sdc`` and the
 median insertion delays of the registers in the current layouts, as the
@@ -88,23 +99,20 @@ sign-off prints them (``make pnr``, lines ``insertion_median``).
 Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
              BC (ps)   WC (ps)   BC (ps)   WC (ps)   BC (ps)   WC (ps)
 ===========  ========  ========  ========  ========  ========  ========
-pa_frontend        70       135      63.9     124.1      68.1     134.5
-pa_code            95       180      97.7     186.6      99.0     185.1
+pa_frontend        70       135      64.2     128.1      66.4     129.2
+pa_code            80       155      74.1     146.7      84.8     165.1
 pa_mf             125       240     112.4     208.5
-pa_fft            120       215     105.7     203.8
-pa_nc              90       165     101.4     199.0
-pa_peak            80       155      77.6     154.8
+pa_fft            120       215     100.6     188.9
+pa_nc              90       165     102.2     186.7
+pa_peak            80       155      79.5     152.4
 pa_ctrl            85       165      85.3     171.5      76.0     149.5
 ===========  ========  ========  ========  ========  ========  ========
 
-pa_fft and pa_nc take the medians of their layouts made before the port
-paths lost their hold uncertainty. pa_fft had then fallen 21.0 ps below its
-earlier figure of 140 ps at the fast corner, outside the range, and pa_nc lay
-on the edge of the range at both corners (earlier figures 110 ps and 205 ps).
-Every median of the current layouts lies within the range. pa_nc is the
-closest to the edge, 34.0 ps above its figure at the slow corner, and pa_mf
-lies 31.5 ps below its figure there. pa_top keeps 140 ps and 255 ps, deeper
-than the figures of any of its units.
+Every median of the current layouts lies within the range. pa_fft is the
+closest to the edge, 19.4 ps below its figure at the fast corner, and pa_mf
+lies 31.5 ps below its figure at the slow one. The figures of pa_code lie
+between the medians of its two builds. pa_top keeps 140 ps and 255 ps,
+deeper than the figures of any of its units.
 
 3.2 Boundary budgets
 --------------------
@@ -124,18 +132,18 @@ early end of the range of section 3.1 and a minimum input delay of 25 ps,
 just below the clock-to-output time of the library's flops at the fast
 corner. The driving unit must hold its output for 25 ps after the late end of
 the range, so its minimum output delay is -25 ps. The receiver's check thus
-allows for a driving flop whose clock comes up to 20 ps early, and the
-driver's check for a receiving flop whose clock comes up to 20 ps late.
-Between them the two checks cover the whole range of 40 ps, so the port
-paths take no hold uncertainty on top of it (``clk_ports`` to ``clk`` and
-back, and ``clk_ports`` itself). The ports of pa_top itself meet the
+allows for a driving flop whose clock comes early by up to the half range of
+its corner (20 ps at the fast corner and 40 ps at the slow one), and the
+driver's check for a receiving flop whose clock comes as late. Between them
+the two checks cover the whole range, so the port paths take no hold
+uncertainty on top of it (``clk_ports`` to ``clk`` and back, and
+``clk_ports`` itself). The ports of pa_top itself meet the
 surrounding chip, which gets 30 % of the period on each side, and whose flops
 are assumed to have no hold margin of their own (minimum output delay 0 ps).
 
 The budgets of ``syn/pa_top.sdc`` are given in the following table, with the
 patterns by which the constraint file names each group of ports. In every row
-the driver's and the receiver's shares add up to 2,394 ps. The maximum delays
-in the constraint file add the shift of section 3.1 to these shares.
+the driver's and the receiver's shares add up to 2,394 ps.
 
 ========================  ==============================================  ==========  ==========
 Boundary                  Port patterns                                   Driver      Receiver
@@ -190,17 +198,18 @@ path between two ports of pa_top that stays inside pa_ctrl.
 
 All three close with margin at the slow corner. The sign-off timing of the
 default build's layouts (``make pnr``) gives the following slack. The head
-of the FIFO leaves pa_peak with 217.7 ps to spare within its 900 ps, and in
+of the FIFO leaves pa_peak with 297.6 ps to spare within its 900 ps, and in
 pa_ctrl the worst path from the head and count, into the read data register,
 keeps 697.3 ps. The pop leaves pa_ctrl with 73.3 ps to spare and the worst
-pop path in pa_peak keeps 734.4 ps. ``irq`` keeps 456.7 ps.
+pop path in pa_peak keeps 856.1 ps. ``irq`` keeps 456.7 ps.
 
 4 Repair settings
 =================
 
 The stock flow runs with the settings of ``syn/config.mk``. It repairs hold
 twice on estimated parasitics, after the clock tree and again after global
-routing, to a margin of 30 ps beyond the hold uncertainty. The margin must
+routing, to a margin of 30 ps beyond the hold uncertainty, at each corner
+against the port latencies of that corner (section 3.1). The margin must
 cover the hold that a path repaired to it loses between the estimate and the
 extracted parasitics of the sign-off. This loss was measured on the fourteen
 unit layouts of the default build and the tracker that had been repaired to
@@ -211,8 +220,10 @@ The measurement was made once with the router's timer and is not part of
 
 The following table gives the largest loss at the fast corner among the
 paths that the repair had left within 10 ps of the margin, by kind of path.
-At the slow corner only input paths came that close, and they lost at most
-4.1 ps.
+At the slow corner, whose port paths were then timed against the fast
+corner's port latencies, only input paths came that close, and they lost at
+most 4.1 ps. The loss has not been measured again with the latencies of
+each corner.
 
 =================  ====================  ====================  ======================
 Path               Loss after the clock  Loss after global     Units with the
@@ -237,9 +248,16 @@ global routing in pa_trk_chanmem. None of these paths had been left within
 repair leaves at the margin, which the sign-off would then report as negative
 slack.
 
-Six of the layouts need more hold buffers than the 20 % of the cells at
+Each corner is a timing mode of its own in the layout steps from the clock
+tree on, and ``syn/timing_modes.tcl`` makes the fast corner's mode and scene
+first. With the slow corner's first, the tree builder delayed the trees of
+pa_code and pa_trk_chanmem toward the late end of the slow corner's port
+latency, to 224.6 ps and 306.2 ps at the median register, past the range of
+section 3.1. A higher figure would then only have moved the tree with it.
+
+Five of the layouts need more hold buffers than the 20 % of the cells at
 which the flow's own repair stops (pa_fft, pa_ctrl of both builds, and the
-tracker's input unit, lane and record FIFO), so
+tracker's input unit and record FIFO), so
 ``syn/repair_hold.tcl`` repairs hold once more after the clock tree with a
 limit of 100 %, as many buffers as there are cells.
 
@@ -258,8 +276,8 @@ cells without fill, decap and tap cells, and macros the memory macros. The
 cell area is the area of those cells in the router's cell report. Hold
 buffers are those that the flow's hold repair inserted, which the cells
 include. The layout time is the wall time of the flow and the sign-off of one
-unit, on two threads with up to five units running at once on four cores of
-a shared machine.
+unit, on one thread with up to three units running at once on a shared
+machine.
 
 The following table gives the results of the default build.
 
@@ -267,12 +285,12 @@ The following table gives the results of the default build.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_frontend        73.9   231.9    39.1    26.0        0   0 proved       10,779    1,378.3   1,364      0  316 s
-pa_code            90.3   256.4    38.1    16.2        0   0 proved       12,021    1,559.9   2,034      4  328 s
+pa_frontend        74.1   191.0    55.0    25.6        0   0 proved       10,600    1,364.7   1,169      0  182 s
+pa_code            85.6   192.9    67.1    27.2        0   0 proved       11,864    1,550.2   1,868      4  191 s
 pa_mf              89.3   283.9    54.5    16.3        0   0 proved       47,602    5,839.0   7,817     45  597 s
-pa_fft             66.0   267.5    48.4    16.0        0   0 proved       21,427    2,504.5   8,165      4  464 s
-pa_nc              56.6   240.3    78.4    11.9        0   0 proved        6,147      724.3   1,542      4  326 s
-pa_peak            96.9   256.1    49.7    20.3        0   0 proved       17,973    2,378.8   2,940      0  353 s
+pa_fft             72.2   192.5    60.6    20.3        0   0 proved       18,946    2,311.3   5,699      4  220 s
+pa_nc              55.6   174.8    64.1    20.6        0   0 proved        6,318      752.5   1,486      4  164 s
+pa_peak           104.5   200.1    62.6    21.0        0   0 proved       17,660    2,355.0   2,608      0  186 s
 pa_ctrl            59.3   202.0    55.7    20.7        0   0 proved       23,027    2,936.9   4,136      0  312 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
@@ -282,18 +300,16 @@ The following table gives the results of the minimal build.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_frontend        88.3   241.7    36.5    25.0        0   0 proved       10,193    1,322.0   1,214      0  246 s
-pa_code            93.7   255.5    45.8    16.9        0   0 proved       11,935    1,552.8   1,978      4  239 s
+pa_frontend        79.0   192.5    62.5    26.1        0   0 proved       10,073    1,310.5   1,070      0  155 s
+pa_code            87.0   191.2    62.3    23.6        0   0 proved       11,821    1,545.0   1,788      4  155 s
 pa_ctrl            72.4   213.7    60.5    23.3        0   0 proved       19,915    2,589.5   3,914      0  258 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The default build holds two front ends and the minimal build one, so the
-units of the default build add up to 18,700.0 µm² of standard cells with
-29,362 hold buffers, and those of the minimal build to 16,910.9 µm² with
-27,570 hold buffers. Counting each unit once, the seven layouts of the
-default build hold 138,976 cells. They held 141,153 while the port paths
-took the hold uncertainty of 20 ps, and 180,260 while hold was checked with
-the setup uncertainty of 50 ps and repaired to a margin of 35 ps.
+units of the default build add up to 18,474.3 µm² of standard cells with
+25,952 hold buffers, and those of the minimal build to 16,702.8 µm² with
+24,382 hold buffers. Counting each unit once, the seven layouts of the
+default build hold 136,017 cells.
 
 Every routed netlist is proved equal to the RTL of its wrapper, with the
 memory macros compared at their pins.
