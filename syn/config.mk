@@ -23,10 +23,16 @@ export SDC_FILE           = $(SYN_DIR)/pa_top.sdc
 
 # ---- Corners ----
 # Timing closes at the slow corner and hold is checked at the fast one too.
+# The constraints give each corner its own port latencies, so the stages
+# that repair hold time each corner as a scene of its own mode
+# (timing_modes.tcl). The stages before the clock tree time the slow corner
+# alone, with the envelope of both corners' port latencies.
 export CORNER       = WC
-export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export PRE_CTS_TCL          = $(SYN_DIR)/timing_modes.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/timing_modes.tcl
 
 # ---- Macros ----
 MACRO_NAMES = fakeram7_256x256 fakeram7_256x32 fakeregfile_32x46
@@ -69,6 +75,6 @@ export HOLD_SLACK_MARGIN = 30
 
 # Hold repair after the clock tree may add as many buffers as there are
 # cells. The flow's own repair stops at 20 %, which pa_fft, pa_ctrl and the
-# tracker's input unit, lane and record FIFO pass (see repair_hold.tcl).
+# tracker's input unit and record FIFO pass (see repair_hold.tcl).
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL        = $(SYN_DIR)/repair_hold.tcl
