@@ -85,11 +85,10 @@ applies. The hold repairs of the layout flow, after the clock tree and after
 global routing, and the sign-off read the file once for each corner into a
 timing mode of its own, and each corner is timed as a scene of its own mode.
 A tool that reads the file once, such as synthesis and the layout steps
-before the clock tree, leaves the variable unset and gets the envelope of
-both corners, from the early end of the fast range to the late end of the
-slow one, which is at least as strict as either corner. Before the clock tree
-is built, ``clk`` carries the figure of the corner as network latency, and
-the slow figure in the envelope.
+before the clock tree, leaves the variable unset and gets the slow corner's
+range, because each of them times setup at the slow corner alone. Before the
+clock tree is built, ``clk`` carries the figure of the corner as network
+latency.
 
 The following table gives the assumed figures of ``syn/pa_top.sdc`` and the
 median insertion delays of the registers in the current layouts, as the

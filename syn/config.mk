@@ -25,8 +25,8 @@ export SDC_FILE           = $(SYN_DIR)/pa_top.sdc
 # Timing closes at the slow corner and hold is checked at the fast one too.
 # The constraints give each corner its own port latencies, so the stages
 # that repair hold time each corner as a scene of its own mode
-# (timing_modes.tcl). The stages before the clock tree time the slow corner
-# alone, with the envelope of both corners' port latencies.
+# (timing_modes.tcl). The stages before the clock tree time setup at the
+# slow corner alone, with its port latencies.
 export CORNER       = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -33,10 +33,9 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # differ by corner within one set of constraints. The variable timing_corner
 # therefore names the corner whose figures apply (WC or BC), and the router
 # and the sign-off read this file once for each corner into a timing mode of
-# its own. A tool that reads it once, with timing_corner unset, gets the
-# envelope of both corners, from the early end of the fast corner's range to
-# the late end of the slow one's, so every check is at least as strict as at
-# either corner.
+# its own. A tool that reads it once, with timing_corner unset, gets the slow
+# corner's figures, because each such reader (synthesis and the layout steps
+# before the clock tree) times setup at the slow corner alone.
 #
 # The following figures are the insertion delays of the flops in the unit
 # layouts at the fast and slow corner (ps). The median of a unit moved from
@@ -83,7 +82,7 @@ set insertion_fast [lindex [dict get $insertion_delays $design] 0]
 set insertion_slow [lindex [dict get $insertion_delays $design] 1]
 
 if {![info exists timing_corner]} {
-  set timing_corner {}
+  set timing_corner WC
 }
 switch -- $timing_corner {
   WC {
@@ -95,11 +94,6 @@ switch -- $timing_corner {
     set network_latency $insertion_fast
     set latency_early   [expr {$insertion_fast - $fast_spread}]
     set latency_late    [expr {$insertion_fast + $fast_spread}]
-  }
-  {} {
-    set network_latency $insertion_slow
-    set latency_early   [expr {$insertion_fast - $fast_spread}]
-    set latency_late    [expr {$insertion_slow + $slow_spread}]
   }
   default {
     error "pa_top.sdc: timing_corner must be WC, BC or unset, not $timing_corner"
