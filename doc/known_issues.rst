@@ -48,6 +48,15 @@ Item Subject                                    Status and reason
                                                 that waits for its window alone, with an entry free, is
                                                 checked only for starting at an interval boundary, and no
                                                 test makes one.
+5    Write-back of a partial's last sample      The sweep of a partial's last sample writes its sums back
+                                                to the accumulator RAM as every sample sweep does, and the
+                                                next partial's first sample never reads them. This costs
+                                                write power only.
+6    First-sweep property of the filter         The filter checker's property that a sweep adds onto zero
+                                                exactly when no partial is open follows a shadow of the
+                                                filter's own partial state, so it is not independent of the
+                                                design. The model's comparison of every cell covers the
+                                                outcome.
 ==== ========================================== ============================================================
 
 2 Pasilla-TRK open items
@@ -149,6 +158,14 @@ Item Subject                                    Status and reason
                                                 hour. Both run in the simulator in every CI run. Their cover
                                                 points are reached by long_commit (a commit of N = 32) and
                                                 by the lane checker's cover of a saturated dump.
+13   Checks after a reset                       The lane and combiner checkers resume one cycle later than
+                                                the lane's own reset copy requires, because in a first try
+                                                they fired on the edge where the copy rises. The input and
+                                                channel memory checkers resume two cycles after every
+                                                reset. reset_one_cycle aims its resets during code fetches
+                                                at epoch boundaries found by trial, and its reset at a
+                                                random cycle 200 to 1,040 cycles after a block's last
+                                                strobe often meets no fetch request.
 ==== ========================================== ============================================================
 
 3 Pasilla-MIT open items
