@@ -462,7 +462,7 @@ choice.
 
 The detection and implementation-loss targets are measured over 40 seeded
 trials by their own make target (``make targets``), which continuous
-integration runs after the test list. The following items have no test: the
+integration runs beside the test list. The following items have no test: the
 port-level cycle of a job's start (the collision sweeps time it from the start
 command, which may lag it by one cycle), and a refused access in the same cycle
 as a write of IRQ_STATUS.ERROR, which one host cannot make. Bits that no
