@@ -14,7 +14,7 @@ listed in the following table.
 Item Subject                                    Status and reason
 ==== ========================================== ============================================================
 1    Layout (``make pnr``)                      Run unit by unit, because the default build synthesizes to
-                                                about 103,000 cells (``make synth``), past the 40,000 cells at which the
+                                                about 100,000 cells (``make synth``), past the 40,000 cells at which the
                                                 flow must run at reduced size or unit by unit. Every unit
                                                 of both builds meets its own sign-off (``doc/layout.rst``).
                                                 pa_top has not been laid out as a whole, so the port
@@ -22,9 +22,16 @@ Item Subject                                    Status and reason
                                                 their assumption that the block's clock tree gives the
                                                 flops on both sides of a port the insertion delay of the
                                                 unit's own tree. The medians of the current layouts lie
-                                                within 14.3 ps (fast corner) and 34.0 ps (slow corner) of
+                                                within 13.4 ps (fast corner) and 34.2 ps (slow corner) of
                                                 the assumed figures, inside the range of 20 ps and 40 ps
-                                                that the constraints allow for (``make pnr``).
+                                                that the constraints allow for (``make pnr``). Where the
+                                                tree builder places a tree depends on the order of the
+                                                timing scenes of the layout steps (section 4 of the layout
+                                                document), which moved the medians of pa_code and
+                                                pa_trk_chanmem past their ranges in trials. The hold lost
+                                                between the estimate and the extracted layout has not been
+                                                measured again since each corner took its own port
+                                                latencies.
 2    Mutant M01                                 Waived. Inverting the delay-line write enable of the FIR
                                                 changes the output only for ADC strobes less than five
                                                 cycles apart, which the specification excludes, and no
@@ -70,18 +77,22 @@ the following table.
 ==== ========================================== ============================================================
 Item Subject                                    Status and reason
 ==== ========================================== ============================================================
-1    Standard-cell area after layout            Missed. The block synthesizes to 23,094 µm² of standard
+1    Standard-cell area after layout            Missed. The block synthesizes to 23,177 µm² of standard
                                                 cells (``make synth``, limit 25,000 µm²), but its unit
                                                 layouts, counted with 12 lanes and 3 channel memories, hold
-                                                35,861 µm² (``make pnr``). Of the 12,766 µm² added,
-                                                5,980 µm² are the buffers that the flow puts on every unit
-                                                port and 5,323 µm² are 63,034 hold buffers, 52,395 of them
+                                                34,167 µm² with 41,523 hold buffers (``make pnr``). In an
+                                                earlier set of layouts of the same flow (34,411 µm²),
+                                                6,098 µm² were the buffers that the flow puts on every unit
+                                                port and 3,629 µm² were 44,185 hold buffers, 32,998 of them
                                                 on paths from or to a unit port. Both exist mostly because
-                                                the block is laid out unit by unit. Two attempts were made:
-                                                a hold uncertainty of its own (20 ps, from 50 ps, with a
-                                                repair margin of 30 ps, from 35 ps) gave 37,138 µm², and
-                                                taking the hold uncertainty off the port paths, whose clock
-                                                range already covers the insertion spread, gave 35,861 µm².
+                                                the block is laid out unit by unit. Three changes were
+                                                made: a hold uncertainty of its own (20 ps, from 50 ps,
+                                                with a repair margin of 30 ps, from 35 ps) gave
+                                                37,138 µm², taking the hold uncertainty off the port
+                                                paths, whose clock range already covers the insertion
+                                                spread, gave 35,861 µm², and timing each corner's port
+                                                paths against that corner's own latency range gave
+                                                34,167 µm².
                                                 Repairing input paths to a smaller margin, since they gain
                                                 hold between the estimate and the extracted layout, and
                                                 leaving the unit ports unbuffered have not been tried.
@@ -179,10 +190,12 @@ following table.
 ==== ========================================== ============================================================
 Item Subject                                    Status and reason
 ==== ========================================== ============================================================
-1    Standard-cell area                         Missed after two attempts. Synthesis gives 12,131 µm²
+1    Standard-cell area                         Missed after two attempts. Synthesis gives 12,199 µm²
                                                 against 10,000 µm² (``make synth``), first 13,382 µm² and
                                                 then 12,131 µm² with the notch stage's multiplier operands
-                                                registered and registers trimmed in every unit. The eight
+                                                registered and registers trimmed in every unit. The
+                                                blanker's own copy of a waiting immediate load's settings
+                                                added 69 µm². The eight
                                                 notch stages take 8,686 µm², the blankers 1,095 µm², the
                                                 requantizers 1,088 µm² and the control unit 1,315 µm²
                                                 (``doc/mit_layout.rst``). Most of the registers hold what
@@ -193,8 +206,8 @@ Item Subject                                    Status and reason
                                                 700 µm² but need an APPLY that copies over several cycles.
                                                 Neither is adopted.
 2    Setup slack with ideal clocks              Missed after two attempts. With its layout estimate the
-                                                block meets 409.2 MHz at the slow corner by 2 ps, and with
-                                                ideal clocks it misses by 223.2 ps (first 390.4 ps)
+                                                block meets 409.2 MHz at the slow corner by 6 ps, and with
+                                                ideal clocks it misses by 224.8 ps (first 390.4 ps)
                                                 (``make synth``). The ten worst paths end in the product
                                                 registers of a notch stage's first multiplier, through its
                                                 operand select and the step's rounding.

@@ -5,7 +5,7 @@ Pasilla-ACQ layout
 1 Partition
 ===========
 
-The default build of pa_top synthesizes to about 103,000 cells, past the
+The default build of pa_top synthesizes to about 100,000 cells, past the
 40,000 cells up to which the layout flow takes a block whole, so the block is
 laid out unit by unit. Each unit has a flat-port wrapper in ``syn/units/``
 that connects its interfaces to ports and adds no logic. Every unit is
@@ -98,19 +98,18 @@ sign-off prints them (``make pnr``, lines ``insertion_median``).
 Unit         Assumed   Assumed   Default   Default   Minimal   Minimal
              BC (ps)   WC (ps)   BC (ps)   WC (ps)   BC (ps)   WC (ps)
 ===========  ========  ========  ========  ========  ========  ========
-pa_frontend        70       135      64.2     128.1      66.4     129.2
-pa_code            80       155      74.1     146.7      84.8     165.1
-pa_mf             125       240     112.4     208.5
-pa_fft            120       215     100.6     188.9
-pa_nc              90       165     102.2     186.7
-pa_peak            80       155      79.5     152.4
-pa_ctrl            85       165      85.3     171.5      76.0     149.5
+pa_frontend        70       135      67.3     133.9      64.5     127.0
+pa_code            80       155      85.8     167.6      80.3     162.1
+pa_mf             125       240     138.4     258.1
+pa_fft            120       215     116.9     229.4
+pa_nc              90       165     101.5     199.2
+pa_peak            80       155      76.1     150.3
+pa_ctrl            85       165      81.0     159.4      78.7     152.0
 ===========  ========  ========  ========  ========  ========  ========
 
-Every median of the current layouts lies within the range. pa_fft is the
-closest to the edge, 19.4 ps below its figure at the fast corner, and pa_mf
-lies 31.5 ps below its figure at the slow one. The figures of pa_code lie
-between the medians of its two builds. pa_top keeps 140 ps and 255 ps,
+Every median of the current layouts lies within the range. pa_nc is the
+closest to the edge, 34.2 ps above its figure at the slow corner, and pa_mf
+lies 13.4 ps above its figure at the fast one. pa_top keeps 140 ps and 255 ps,
 deeper than the figures of any of its units.
 
 3.2 Boundary budgets
@@ -196,11 +195,12 @@ The APB completer also answers ``pslverr`` from logic in the access phase, a
 path between two ports of pa_top that stays inside pa_ctrl.
 
 All three close with margin at the slow corner. The sign-off timing of the
-default build's layouts (``make pnr``) gives the following slack. The head
-of the FIFO leaves pa_peak with 297.6 ps to spare within its 900 ps, and in
+default build's layouts of ``make pnr`` with the sign-off's modes and scenes,
+once and outside the make targets, gives the following slack. The head
+of the FIFO leaves pa_peak with 235.1 ps to spare within its 900 ps, and in
 pa_ctrl the worst path from the head and count, into the read data register,
-keeps 697.3 ps. The pop leaves pa_ctrl with 73.3 ps to spare and the worst
-pop path in pa_peak keeps 856.1 ps. ``irq`` keeps 456.7 ps.
+keeps 878.7 ps. The pop leaves pa_ctrl with 150.0 ps to spare and the worst
+pop path in pa_peak keeps 843.1 ps. ``irq`` keeps 473.7 ps.
 
 4 Repair settings
 =================
@@ -254,9 +254,9 @@ pa_code and pa_trk_chanmem toward the late end of the slow corner's port
 latency, to 224.6 ps and 306.2 ps at the median register, past the range of
 section 3.1. A higher figure would then only have moved the tree with it.
 
-Five of the layouts need more hold buffers than the 20 % of the cells at
-which the flow's own repair stops (pa_fft, pa_ctrl of both builds, and the
-tracker's input unit and record FIFO), so
+Three of the layouts need more hold buffers than the 20 % of the cells at
+which the flow's own repair stops (pa_fft and the tracker's input unit and
+record FIFO), so
 ``syn/repair_hold.tcl`` repairs hold once more after the clock tree with a
 limit of 100 %, as many buffers as there are cells.
 
@@ -275,7 +275,7 @@ cells without fill, decap and tap cells, and macros the memory macros. The
 cell area is the area of those cells in the router's cell report. Hold
 buffers are those that the flow's hold repair inserted, which the cells
 include. The layout time is the wall time of the flow and the sign-off of one
-unit, on one thread with up to three units running at once on a shared
+unit, on two threads with up to four units running at once on a shared
 machine.
 
 The following table gives the results of the default build.
@@ -284,13 +284,13 @@ The following table gives the results of the default build.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_frontend        74.1   191.0    55.0    25.6        0   0 proved       10,600    1,364.7   1,169      0  182 s
-pa_code            85.6   192.9    67.1    27.2        0   0 proved       11,864    1,550.2   1,868      4  191 s
-pa_mf              89.3   283.9    54.5    16.3        0   0 proved       47,602    5,839.0   7,817     45  597 s
-pa_fft             72.2   192.5    60.6    20.3        0   0 proved       18,946    2,311.3   5,699      4  220 s
-pa_nc              55.6   174.8    64.1    20.6        0   0 proved        6,318      752.5   1,486      4  164 s
-pa_peak           104.5   200.1    62.6    21.0        0   0 proved       17,660    2,355.0   2,608      0  186 s
-pa_ctrl            59.3   202.0    55.7    20.7        0   0 proved       23,027    2,936.9   4,136      0  312 s
+pa_frontend        76.9   192.3    57.7    23.5        0   0 proved       10,575    1,364.2   1,137      0  116 s
+pa_code            83.8   188.1    62.6    22.6        0   0 proved       11,902    1,551.7   1,868      4  117 s
+pa_mf              91.1   187.0    48.0    17.7        0   0 proved       40,574    5,143.4   4,342     45  219 s
+pa_fft             68.4   194.1    54.6    11.2        0   0 proved       20,677    2,423.6   7,416      4  143 s
+pa_nc              57.8   185.5    73.8    10.7        0   0 proved        5,702      698.9   1,097      4  105 s
+pa_peak            88.3   196.6    66.4    21.5        0   0 proved       17,573    2,334.6   2,442      0  121 s
+pa_ctrl            73.1   189.0    59.0    20.7        0   0 proved       22,646    2,911.8   3,767      0  148 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The following table gives the results of the minimal build.
@@ -299,16 +299,16 @@ The following table gives the results of the minimal build.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_frontend        79.0   192.5    62.5    26.1        0   0 proved       10,073    1,310.5   1,070      0  155 s
-pa_code            87.0   191.2    62.3    23.6        0   0 proved       11,821    1,545.0   1,788      4  155 s
-pa_ctrl            72.4   213.7    60.5    23.3        0   0 proved       19,915    2,589.5   3,914      0  258 s
+pa_frontend        80.1   191.5    59.2    28.7        0   0 proved       10,076    1,307.4   1,094      0  143 s
+pa_code            88.9   196.2    65.0    23.2        0   0 proved       11,728    1,538.3   1,733      4  146 s
+pa_ctrl            81.1   190.9    57.2    22.9        0   0 proved       19,329    2,539.9   3,336      0  168 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The default build holds two front ends and the minimal build one, so the
-units of the default build add up to 18,474.3 µm² of standard cells with
-25,952 hold buffers, and those of the minimal build to 16,702.8 µm² with
-24,382 hold buffers. Counting each unit once, the seven layouts of the
-default build hold 136,017 cells.
+units of the default build add up to 17,792.4 µm² of standard cells with
+23,206 hold buffers, and those of the minimal build to 15,986.1 µm² with
+21,460 hold buffers. Counting each unit once, the seven layouts of the
+default build hold 129,649 cells.
 
 Every routed netlist is proved equal to the RTL of its wrapper, with the
 memory macros compared at their pins.

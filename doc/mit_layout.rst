@@ -54,19 +54,19 @@ The results of ``make synth`` are given in the following table.
 ========================================== =====================================
 Item                                       Result
 ========================================== =====================================
-Cells                                      89,974
-Registers                                  12,330
-Standard-cell area                         12,131 µm² (limit 10,000 µm²)
+Cells                                      90,467
+Registers                                  12,456
+Standard-cell area                         12,199 µm² (limit 10,000 µm²)
 Macros                                     4 fakeregfile_32x46, 330 µm²
 Macro bits                                 5,888 (limit 8,192)
-Worst setup slack, ideal clocks            -223.2 ps (notch stage multiplier)
-Worst setup slack, layout estimate         +2 ps
+Worst setup slack, ideal clocks            -224.8 ps (notch stage multiplier)
+Worst setup slack, layout estimate         +6 ps
 ========================================== =====================================
 
-The standard-cell area misses its limit by 2,131 µm² (21 %). Registers take
-29.7 % of it, the full adders of the multipliers and adders 16.7 %, AO32
-cells 15.0 % (15,576 of them, more than there are registers) and inverters
-7.5 %. The macros stay within their limit.
+The standard-cell area misses its limit by 2,199 µm² (22 %). Registers take
+29.8 % of it, the full adders of the multipliers and adders 16.8 %, AO32
+cells 14.9 % (15,559 of them, more than there are registers) and inverters
+7.6 %. The macros stay within their limit.
 
 4 Area by unit
 ==============
@@ -113,16 +113,16 @@ fakeregfile_32x46   4      5,888  Blanker delay lines, two banks a port, two 22-
 6 Timing
 ========
 
-The layout estimate of ``make synth`` meets the clock with 2 ps to spare.
+The layout estimate of ``make synth`` meets the clock with 6 ps to spare.
 Synthesis spends spare time on area, so this estimate stays close to zero.
 Its latest paths end in the product registers of a notch stage's first
 multiplier, whose operands and rounding come from registers of the same
 stage. The latest port path runs from ``adc_valid`` into APPLIED_AT, with
-248 ps to spare.
+217 ps to spare.
 
-With ideal clocks the worst slack is -223.2 ps. This figure is taken before
+With ideal clocks the worst slack is -224.8 ps. This figure is taken before
 any repair, with every net of high fanout still unbuffered. The ten worst
 paths of ``paths_max.rpt`` all end in the product registers of the first
 multiplier of a notch stage, and the total negative slack by this measure
-is -69,754 ps. The first layout of the block must show whether any path
+is -67,063 ps. The first layout of the block must show whether any path
 fails after repair.

@@ -25,15 +25,15 @@ while the routed lane keeps several hundred picoseconds on it (section 5).
 ================================================ ==============================
 Item                                             Result
 ================================================ ==============================
-Cells                                            166,707
-Registers                                        30,516
-Standard-cell area                               23,094 µm² (limit 25,000 µm²)
+Cells                                            167,346
+Registers                                        30,528
+Standard-cell area                               23,177 µm² (limit 25,000 µm²)
 Macros                                           60 fakeregfile_32x46, 16
                                                  fakeram7_256x32, 1
                                                  fakeram7_256x256
 Macro bits                                       284,928 (limit 327,680)
-Worst setup slack, ideal clocks                  +36.6 ps (lane words in force)
-Worst setup slack, layout estimate               +5.8 ps (lane code phase into the words in force)
+Worst setup slack, ideal clocks                  +25.7 ps (lane words in force)
+Worst setup slack, layout estimate               +7 ps (lane code phase into the words in force)
 ================================================ ==============================
 
 The macros are given in the following table, with the memory each holds.
@@ -186,20 +186,20 @@ the medians of a first layout and checked in later ones. The following table
 gives the assumed figures of ``syn/pa_top.sdc`` and the medians of the
 current layouts (``make pnr``, lines ``insertion_median``). Every median lies
 within the range of 20 ps at the fast corner and 40 ps at the slow one that
-the constraints allow for. pa_trk_code at the fast corner is the closest to
-the edge, 10.6 ps below its assumed figure.
+the constraints allow for. pa_trk_code at the slow corner is the closest to
+the edge, 26.6 ps below its assumed figure.
 
 =============== ======== ======== ======== ========
 Unit            Assumed  Assumed  Median   Median
                 BC (ps)  WC (ps)  BC (ps)  WC (ps)
 =============== ======== ======== ======== ========
-pa_trk_input          85      180     77.8    163.8
-pa_trk_lane           75      155     73.5    145.2
-pa_trk_chanmem       125      245    121.5    243.3
-pa_trk_code          105      210     94.4    193.1
-pa_trk_comb           60      110     58.0    113.1
-pa_trk_record         55      100     54.3    105.7
-pa_trk_ctrl           65      130     63.8    125.0
+pa_trk_input          85      180     81.1    164.4
+pa_trk_lane           75      155     72.5    143.7
+pa_trk_chanmem       125      245    115.8    226.0
+pa_trk_code          105      210     97.3    183.4
+pa_trk_comb           60      110     52.7    106.1
+pa_trk_record         55      100     53.4    103.6
+pa_trk_ctrl           65      130     65.0    129.1
 pa_trk               135      265
 =============== ======== ======== ======== ========
 
@@ -216,8 +216,8 @@ slack is the worst over all paths at that corner on the extracted
 parasitics. Cells are the standard cells without fill, decap and tap cells,
 and their area comes from the router's cell report. Hold buffers are those
 that the flow's hold repair inserted, which the cells include. The layout time
-is the wall time of the flow and the sign-off of one unit, on one thread
-with up to three units running at once on a shared machine.
+is the wall time of the flow and the sign-off of one unit, on two threads
+with up to four units running at once on a shared machine.
 
 The following table gives the results of each unit.
 
@@ -225,13 +225,13 @@ The following table gives the results of each unit.
 Unit            Setup   Setup   Hold    Hold    Unrouted DRC Equivalence Cells   Cell area  Hold    Macros Layout
                 WC (ps) BC (ps) WC (ps) BC (ps) nets                             (µm²)      buffers        time
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
-pa_trk_input      276.2   386.8    61.8    25.6        0   0 proved        2,128      273.8     588      6  114 s
-pa_trk_lane       200.0   347.5    58.1    21.8        0   0 proved       17,869    2,093.6   2,807      0  197 s
-pa_trk_chanmem    128.8   271.3    59.8    19.9        0   0 proved       17,840    1,738.5   2,039     18  204 s
-pa_trk_code       281.9   511.5    64.4    23.0        0   0 proved        3,095      328.3     241     16  129 s
-pa_trk_comb       285.0   397.6    52.1    26.3        0   0 proved       15,164    1,604.4     462      0  208 s
-pa_trk_record     160.5   626.4    66.5    22.9        0   0 proved        6,986      772.7   2,459      1  131 s
-pa_trk_ctrl       156.2   280.2    35.4    25.4        0   0 proved        9,648    1,092.7     634      0  130 s
+pa_trk_input      278.1   385.1    59.4    26.3        0   0 proved        2,098      270.1     579      6  111 s
+pa_trk_lane       194.0   342.7    58.1    21.0        0   0 proved       17,723    2,076.7   2,644      0  151 s
+pa_trk_chanmem    128.5   271.5    58.9    22.0        0   0 proved       17,625    1,723.5   1,746     18  219 s
+pa_trk_code       305.2   530.9    30.1    11.0        0   0 proved        3,250      333.3     312     16  100 s
+pa_trk_comb       275.2   394.3    62.6    24.7        0   0 proved       15,447    1,617.6     750      0  155 s
+pa_trk_record     156.2   626.1    59.3    22.4        0   0 proved        6,819      763.4   2,304      1  103 s
+pa_trk_ctrl       159.8   281.3    36.5    24.6        0   0 proved        9,660    1,091.5     612      0  106 s
 =============== ======= ======= ======= ======= ======== === =========== ======= ========== ======= ====== ======
 
 The block holds twelve lanes and three channel memories, so its units add up
@@ -240,19 +240,21 @@ to the figures of the following table.
 =========================================== ==============
 Item                                        Sum of units
 =========================================== ==============
-Cells                                       304,969
-Standard-cell area                          34,410.6 µm²
-Hold buffers                                44,185
+Cells                                       302,825
+Standard-cell area                          34,166.8 µm²
+Hold buffers                                41,523
 =========================================== ==============
 
 The standard-cell area stays past the limit of 25,000 µm² of the
-specification, which synthesis of the whole block meets (23,094 µm²). The
+specification, which synthesis of the whole block meets (23,177 µm²). The
 following table splits the sum, with twelve lanes and three channel
 memories, by the names that the flow gives the cells it inserts and with the
 area of each cell from its LEF size. Tie cells make up the remaining
 151.1 µm² and are not counted as cells. This split and the one of the hold
-buffers below were taken once from the layouts of ``make pnr`` with the
-router's timer and are not printed by the make target.
+buffers below were taken once with the router's timer from layouts of the
+same flow made before the constraints gave tools that read them once the
+slow corner's port latencies (34,410.6 µm² and 44,185 hold buffers in all).
+The make target does not print them.
 
 ================================================== ========== ============
 Cells                                              Count      Area (µm²)
@@ -278,11 +280,12 @@ Flop to flop                                       11,187
 
 Most of the area past synthesis therefore sits at the unit ports, which exist
 only because the block is laid out unit by unit. The flow buffers every port
-of a unit, and 32,998 of the 44,185 hold buffers are on paths from or to a
-port, where the far flop's clock is only known to within the range of
-section 4. The port buffers and the hold buffers together take 9,726.4 µm².
-A lane alone holds 3,379 port buffers (255.9 µm²) and 2,807 hold buffers
-(233.4 µm²), of which 1,841 are on input paths. The input paths are repaired
+of a unit, and in the layouts of the split 32,998 of the 44,185 hold buffers
+were on paths from or to a port, where the far flop's clock is only known to
+within the range of section 4. The port buffers and the hold buffers together
+took 9,726.4 µm² there. A lane alone held 3,379 port buffers (255.9 µm²) and
+2,807 hold buffers (233.4 µm²), of which 1,841 were on input paths, and the
+current lane holds 2,644 hold buffers. The input paths are repaired
 to the same margin of 30 ps as every other path, although they gained hold
 between the estimate and the extracted layout in the measurements of
 section 4 of the acquisition engine's layout document. The units synthesized
@@ -297,6 +300,6 @@ memory macros compared at their pins.
 
 The lane's path from the code fraction through the carry of the code NCO and
 the interval end into the load of the words in force is the worst path of
-the block in synthesis (section 1). In the routed lane it keeps +436.4 ps at
-the slow corner and +1,441.8 ps at the fast one. The lane's worst setup slack
-at the slow corner is +200.0 ps, on the state outputs.
+the block in synthesis (section 1). In the routed lane it keeps +476.1 ps at
+the slow corner, timed once with the sign-off's modes outside the make
+targets. The lane's worst setup slack at the slow corner is +194.0 ps.

@@ -80,17 +80,17 @@ that measured it, and the limits are the requirements'.
 |---|---|---|---|
 | Detection, 40 trials of BPSK(10) at 40 dB-Hz, P = 13, K = 8 | 40 of 40 within one hypothesis and one bin | at least 90% | `make targets` |
 | Implementation loss, mean peak-to-mean ratio against the NumPy model | 0.11 dB (8.49 dB against 8.60 dB) | 1.5 dB | `make targets` |
-| Report latency after a pass's last selection, worst of all top-level tests | 16,545 cycles | 20,000 cycles | `make test` |
+| Report latency after a pass's last selection, worst of all top-level tests | 16,531 cycles | 20,000 cycles | `make test` |
 | Samples lost or used twice | none, asserted in every test | none | `make test` |
-| Standard-cell area, default build | 15,120 µm² | 30,000 µm² | `make synth` |
-| Standard-cell area, minimal build | 13,137 µm² | reported only | `make synth` |
+| Standard-cell area, default build | 14,706 µm² | 30,000 µm² | `make synth` |
+| Standard-cell area, minimal build | 12,741 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
-| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +183 ps default, +158 ps minimal; estimate +273 ps default, +246 ps minimal | 0 ps | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +55 ps default, +251 ps minimal; estimate +6 ps default, +43 ps minimal | 0 ps | `make synth` |
 | Line and branch coverage of the RTL outside `rtl/trk/` and `rtl/mit/`, by lcov | 100.0% of 1,871 lines, 99.1% of 6,156 branches, all 74 cover points hit, the same on all runs and on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
-| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +56.6 ps (pa_nc, slow corner), worst hold slack +11.9 ps (pa_nc, fast corner), 18,700 µm² of standard cells with 29,362 hold buffers (front end counted twice) | no violation, no negative slack | `make pnr` |
-| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +72.4 ps (pa_ctrl, slow corner), worst hold slack +16.9 ps (pa_code, fast corner); with the unchanged units of the default build, 16,911 µm² of standard cells with 27,570 hold buffers | no violation, no negative slack | `make pnr` |
+| Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +57.8 ps (pa_nc, slow corner), worst hold slack +10.7 ps (pa_nc, fast corner), 17,792 µm² of standard cells with 23,206 hold buffers (front end counted twice) | no violation, no negative slack | `make pnr` |
+| Layout of pa_frontend, pa_code and pa_ctrl, minimal build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +80.1 ps (pa_frontend, slow corner), worst hold slack +22.9 ps (pa_ctrl, fast corner); with the unchanged units of the default build, 15,986 µm² of standard cells with 21,460 hold buffers | no violation, no negative slack | `make pnr` |
 | Gate-level test and start from unknown values, synthesized netlist of each build | default and minimal: one job's report equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
 The setup slack in the synthesis row is taken after area recovery, which
@@ -163,11 +163,11 @@ that measured it, and the limits are the specification's.
 | Implementation loss of the prompt SNR at 40 dB-Hz against the NumPy correlator, NCOs at the true rates | C/A data 0.15 dB; L5 data 0.06, pilot 0.22, combined 0.15 dB; E5a data 0.09, pilot -0.01, combined 0.05 dB; E1 data 0.05, pilot 0.10, combined 0.16 dB | 0.5 dB | `make targets` |
 | Combining gain of the combined over the pilot prompt SNR at 40 dB-Hz | L5 2.78 dB and E5a 2.65 dB with 1 ms intervals, E1 2.95 dB with 4 ms (figure built as known issue 3 of the tracker describes) | 2.5 dB | `make targets` |
 | Closed loop through a Doppler ramp | 12 channels, C/A and E1 on port 0, L5 and E5a on port 1, in lock for 51 to 52 ms, carrier phase error at most 20.8 degrees, code error within the spacing | at least 8 channels on both ports, 50 ms | `make targets` |
-| Standard-cell area, synthesis | 23,094 µm² | 25,000 µm² | `make synth` |
-| Standard-cell area after layout, units counted with 12 lanes and 3 channel memories | 35,861 µm², of which 5,980 µm² are port buffers and 5,323 µm² are 63,034 hold buffers (missed, known issue 1 of the tracker) | 25,000 µm² | `make pnr` |
+| Standard-cell area, synthesis | 23,177 µm² | 25,000 µm² | `make synth` |
+| Standard-cell area after layout, units counted with 12 lanes and 3 channel memories | 34,167 µm² with 41,523 hold buffers (missed, known issue 1 of the tracker) | 25,000 µm² | `make pnr` |
 | SRAM macros | 284,928 bits | 327,680 bits | `make synth` |
-| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +36.6 ps, estimate +5.8 ps | 0 ps | `make synth` |
-| Layout of the seven units (input, lane, channel memory, code RAM, combiner, record FIFO, controller) | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +129.2 ps (pa_trk_chanmem, slow corner), worst hold slack +17.9 ps (pa_trk_code, fast corner); the lane's path into the words in force keeps +453.4 ps at the slow corner | no violation, no negative slack | `make pnr` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +25.7 ps, estimate +7 ps | 0 ps | `make synth` |
+| Layout of the seven units (input, lane, channel memory, code RAM, combiner, record FIFO, controller) | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +128.5 ps (pa_trk_chanmem, slow corner), worst hold slack +11.0 ps (pa_trk_code, fast corner); the lane's path into the words in force keeps +476.1 ps at the slow corner | no violation, no negative slack | `make pnr` |
 | Unit tests of the lane and the combiner against models of their own | 21 and 10 runs pass | all | `make test` |
 | Proofs of the record FIFO, code RAM arbiter, sample input, channel memory and command stamps | 12 properties in 6 proofs, all unbounded, and 2 cover runs that reach the counter wraps | all | `make formal` |
 | Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (98.8% and 98.6% before), all 94 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker), the same on all runs and on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
@@ -241,9 +241,9 @@ without interference, with its spread over 200 bootstrap draws.
 | Two tones at 30 and 24 dB (+1.7 and -0.6 MHz, L1 C/A) | 1.18 dB (0.24) (bypassed 19.32 dB) | 2.0 dB | `make targets` |
 | DME-like pulses on L5, against the ideal blanker at 10% blanked | 0.18 dB (0.14) (bypassed 8.34 dB) | 1.0 dB | `make targets` |
 | Pulses and a 30 dB tone on L5, against the ideal blanker without the tone | 10.28 dB (1.31), missed (known issue 3 of the block; bypassed 17.11 dB) | 2.0 dB | `make targets` |
-| Standard-cell area, synthesis | 12,131 µm², missed (known issue 1 of the block) | 10,000 µm² | `make synth` |
+| Standard-cell area, synthesis | 12,199 µm², missed (known issue 1 of the block) | 10,000 µm² | `make synth` |
 | Memory macros | 5,888 bits (four fakeregfile_32x46 for the delay lines) | 8,192 bits | `make synth` |
-| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal -223.2 ps, missed (known issue 2 of the block); estimate +2 ps | 0 ps | `make synth` |
+| Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal -224.8 ps, missed (known issue 2 of the block); estimate +6 ps | 0 ps | `make synth` |
 | Unit tests of the blanker and the notch stage against the model's unit classes | 8 and 12 runs pass | all | `make test` |
 | System test: pa_trk fed pa_mit's outputs under a tone, its records against its own model fed pa_mit's model output | passes | pass | `make test` |
 | Line and branch coverage of `rtl/mit/`, by lcov | 99.1% of 1,350 lines and 97.6% of 1,778 branches with no exclusions, all 110 cover points hit, the system test left out (Pasilla code coverage, section 9) | 90%, 90% | `make coverage` |
