@@ -210,15 +210,15 @@ given in the following table.
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
-Lines                    1,871 / 1,871     100.0 %    90 %
-Branches                 6,098 / 6,156     99.1 %     90 %
-Cover points             74 / 74           all hit    all hit
+Lines                    1,876 / 1,876     100.0 %    90 %
+Branches                 6,106 / 6,164     99.1 %     90 %
+Cover points             75 / 75           all hit    all hit
 ======================== ================= ========== ==========
 
 The tracker's instances of ``pa_ram_sp`` add four branches, all hit, to the
-6,152 that the acquisition engine's runs alone give.
+6,160 that the acquisition engine's runs alone give.
 
-The 74 cover points are the 13 cover properties and the 61 covergroup bins of
+The 75 cover points are the 14 cover properties and the 61 covergroup bins of
 the test plan. The branch total is large beside the line total because the
 export gives a branch for every instance of a point, and the same module is
 measured in its unit testbench and in the top level, often in several
@@ -247,15 +247,17 @@ are given in the following table.
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
-Lines                    1,346 / 1,346     100.0 %    90 %
-Branches                 2,407 / 2,407     100.0 %    90 %
+Lines                    1,349 / 1,349     100.0 %    90 %
+Branches                 2,415 / 2,415     100.0 %    90 %
 Cover points             94 / 94           all hit    all hit
 ======================== ================= ========== ==========
 
 The 94 cover points are the 27 cover properties of ``dv/trk/sva/`` and the 67
 covergroup bins of the tracker's test plan (Pasilla-TRK test plan, section
-3.1). Without the tracker's exclusions of section 2, lcov gives 98.8 % of the
-lines (1,349 of 1,365) and 98.6 % of the branches (2,413 of 2,448). The
+3.1). Without the tracker's exclusions of section 2, lcov gave 98.8 % of the
+lines (1,349 of 1,365) and 98.6 % of the branches (2,413 of 2,448) before the
+lane's outward strobes were gated with its reset copy, and this has not been
+measured again. The
 excluded arms are the command defaults that no
 command reaches and arms that Verilator cannot count: ``tap_phase``'s items
 are folded when the model is built, and the clamp arms of ``saturating_add``
@@ -315,7 +317,13 @@ an ``else`` arm of ``pa_ctrl_regs.sv`` (line 526) only by ctrl_regs seed 3,
 and a ``?:`` arm of ``pa_nc.sv`` (line 207) in the default build of the top
 level only by runs of seed 2, whose random start state reaches it.
 
-The figures of both measurements, from the same coverage data, are given in
+The list then took the seven top-level runs of the tests added with the
+matched filter's change and the register file's reset mend (fft_row_at_last_read,
+partials_four, partials_one, partials_sustained, partials_two,
+partials_two_half and reset_held_access, seed 1 each), and the measurement of
+every run has not been repeated since the RTL changed, so the figures of
+sections 5 and 6 are those of the list alone. The figures of both
+measurements before that change, from the same coverage data, are given in
 the following table. Both have the same hit points, line by line and branch
 by branch.
 
@@ -384,8 +392,8 @@ with no exclusion of its own, are given in the following table.
 ======================== ================= ========== ==========
 Measure                  Hit / found       Result     Required
 ======================== ================= ========== ==========
-Lines                    1,338 / 1,350     99.1 %     90 %
-Branches                 1,735 / 1,778     97.6 %     90 %
+Lines                    1,341 / 1,353     99.1 %     90 %
+Branches                 1,743 / 1,786     97.6 %     90 %
 Cover points             110 / 110         all hit    all hit
 ======================== ================= ========== ==========
 

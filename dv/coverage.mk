@@ -18,10 +18,17 @@ COVERAGE_RUNS := top:abort_burst:1:default \
                  top:code_wrap:2:default \
                  top:collisions:1:default \
                  top:errors:1:default \
+                 top:fft_row_at_last_read:1:default \
                  top:grid_steps:1:default \
                  top:host_backpressure:2:default \
                  top:overrun_short:1:default \
+                 top:partials_four:1:default \
+                 top:partials_one:1:default \
+                 top:partials_sustained:1:default \
+                 top:partials_two:1:default \
+                 top:partials_two_half:1:default \
                  top:presum_ca:1:default \
+                 top:reset_held_access:1:default \
                  top:sideband:2:default \
                  top:smoke_regs:2:default \
                  top:sparse_peaks:1:default \

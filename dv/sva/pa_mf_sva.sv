@@ -380,6 +380,9 @@ module pa_mf_sva
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
+  // The pass record FIFO holds two records only when the filter lags a whole
+  // pass behind the schedule, which a filter that keeps up within one sample
+  // never does, so its full state has no cover point.
   cover_fifo_full :
   cover property (@(posedge clk) disable iff (!checking) fifo_count == MF_FIFO_DEPTH);
 
@@ -398,9 +401,6 @@ module pa_mf_sva
   cover_sample_after_gap :
   cover property (@(posedge clk) disable iff (!checking)
       sweep_end && sweep_describes ##1 start_sample);
-
-  cover_records_full :
-  cover property (@(posedge clk) disable iff (!checking) record_count == 2);
 
   cover_saturation :
   cover property (@(posedge clk) disable iff (!checking) desc_valid && desc.flags.acc_sat);

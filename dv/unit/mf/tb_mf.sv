@@ -441,7 +441,9 @@ module tb_mf;
       // partial, so that only the last fold saturates, with the interval's
       // last sample.
       if (kind == KIND_LATE) begin
-        stream.bits[(int'(cfg.npart)-1)*LATE_LENGTH+NUM_HYP-NUM_LANES-1] = 1'b1;
+        int late_bit;
+        late_bit = (int'(cfg.npart) - 1) * LATE_LENGTH + NUM_HYP - NUM_LANES - 1;
+        stream.bits[late_bit] = 1'b1;
       end
 
       // Selections of a held pass, which the filter must ignore

@@ -86,7 +86,7 @@ that measured it, and the limits are the requirements'.
 | Standard-cell area, minimal build | 12,741 µm² | reported only | `make synth` |
 | SRAM macros | 623,296 bits | 655,360 bits | `make synth` |
 | Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal +55 ps default, +251 ps minimal; estimate +6 ps default, +43 ps minimal | 0 ps | `make synth` |
-| Line and branch coverage of the RTL outside `rtl/trk/` and `rtl/mit/`, by lcov | 100.0% of 1,871 lines, 99.1% of 6,156 branches, all 74 cover points hit, the same on all runs and on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
+| Line and branch coverage of the RTL outside `rtl/trk/` and `rtl/mit/`, by lcov | 100.0% of 1,876 lines, 99.1% of 6,164 branches, all 75 cover points hit, on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
 | Proofs of the coherent RAM guard, queues, FIFOs and input index counter | 7 of 7 proved, unbounded | all | `make formal` |
 | Mutants | 27 killed, 2 proved equivalent, 1 waived, of 30 | at most 2 waived | `make mutants` |
 | Layout of the seven units, default build | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +57.8 ps (pa_nc, slow corner), worst hold slack +10.7 ps (pa_nc, fast corner), 17,792 µm² of standard cells with 23,206 hold buffers (front end counted twice) | no violation, no negative slack | `make pnr` |
@@ -170,7 +170,7 @@ that measured it, and the limits are the specification's.
 | Layout of the seven units (input, lane, channel memory, code RAM, combiner, record FIFO, controller) | every net routed, no router DRC violation, each routed netlist proved equal to its RTL, worst setup slack +128.5 ps (pa_trk_chanmem, slow corner), worst hold slack +11.0 ps (pa_trk_code, fast corner); the lane's path into the words in force keeps +476.1 ps at the slow corner | no violation, no negative slack | `make pnr` |
 | Unit tests of the lane and the combiner against models of their own | 21 and 10 runs pass | all | `make test` |
 | Proofs of the record FIFO, code RAM arbiter, sample input, channel memory and command stamps | 12 properties in 6 proofs, all unbounded, and 2 cover runs that reach the counter wraps | all | `make formal` |
-| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,346 lines and 100.0% of 2,407 branches after the exclusions of `dv/coverage.lcovrc` (98.8% and 98.6% before), all 94 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker), the same on all runs and on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
+| Line and branch coverage of `rtl/trk/`, by lcov | 100.0% of 1,349 lines and 100.0% of 2,415 branches after the exclusions of `dv/coverage.lcovrc`, all 94 cover points hit, with long_interval and acc_saturation left out of the coverage runs (known issue 12 of the tracker), on the list of runs of the coverage document (section 7) | 90%, 90% | `make coverage` |
 | Mutants of `dv/trk/mutants/mutants.tsv` | 25 killed, 3 proved equivalent, 2 waived, of 30 | at most 2 waived | `make mutants` |
 | Gate-level test and start from unknown values, synthesized netlist | smoke's records equal to the model, pready, pslverr and irq known from the first cycle after reset, prdata known in the first read | pass, every control output known | `make gl` |
 
@@ -246,7 +246,7 @@ without interference, with its spread over 200 bootstrap draws.
 | Setup slack at 409.2 MHz, slow corner, synthesis with ideal clocks and its layout estimate | ideal -224.8 ps, missed (known issue 2 of the block); estimate +6 ps | 0 ps | `make synth` |
 | Unit tests of the blanker and the notch stage against the model's unit classes | 8 and 12 runs pass | all | `make test` |
 | System test: pa_trk fed pa_mit's outputs under a tone, its records against its own model fed pa_mit's model output | passes | pass | `make test` |
-| Line and branch coverage of `rtl/mit/`, by lcov | 99.1% of 1,350 lines and 97.6% of 1,778 branches with no exclusions, all 110 cover points hit, the system test left out (Pasilla code coverage, section 9) | 90%, 90% | `make coverage` |
+| Line and branch coverage of `rtl/mit/`, by lcov | 99.1% of 1,353 lines and 97.6% of 1,786 branches with no exclusions, all 110 cover points hit, the system test left out (Pasilla code coverage, section 9) | 90%, 90% | `make coverage` |
 | Mutants of `dv/mit/mutants/mutants.tsv` | 29 killed, 1 proved equivalent, of 30 | at most 2 waived | `make mutants` |
 
 The block has not been laid out and has no gate-level run or proofs of its
