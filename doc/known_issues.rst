@@ -158,8 +158,9 @@ Item Subject                                    Status and reason
                                                 against the aim of 30, with the mitigation front end's
                                                 checks included (Pasilla tools, section 6). The target
                                                 trials of those runs had their assertions off. With them
-                                                on, the trials took 1,147 s more CPU, and the runs are
-                                                estimated at about 72 and 24 minutes, not yet measured.
+                                                on, a clean-clone run on eight cores passed in 21 minutes
+                                                with 9,802 s of CPU. Held to two cores it is estimated at
+                                                62 to 72 minutes and has not been measured.
                                                 The run of release 1.0 held to two cores was not run to
                                                 the end.
 12   Coverage runs left out                     The tracker's tests long_interval and acc_saturation
