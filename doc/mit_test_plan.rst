@@ -127,6 +127,11 @@ pulse_long          A pulse of 400 samples at P = 127 and at P = 0 with H = 0
 blank_whole_window  A pulse of 1,300 samples, and H = 4,095, each blanking a
                     whole window, BLANK_HIGH
 run_limit           A 30 dB tone switched on under the adaptive threshold (MR-1)
+run_limit_max       A 30 dB tone over a fixed threshold of 150 from sample 2,000
+                    with stages OFF, L = 65,535 on port 0 and 32,768 on port 1,
+                    irq from BLANK_LONG five cycles after the strobe of sample
+                    2,000 + L - 1, then the tone stopped 200 samples after the
+                    escape of port 0 and a pulse, about 68,300 samples
 pulses_tone         Twelve 60-sample pulses on locked 30 dB tones at s = 5
 blank_carry         Four 700-sample blanking windows on locked tones at s = 7
                     (MR-2)
@@ -171,6 +176,8 @@ Two pulses closer than H, one window and one pulse count     ``pulse_pair``
 Pulse longer than the delay line                             ``pulse_long``
 Blanking run reaching L under a steady tone, then the tone   ``run_limit``
 notched (MR-1)
+Run limit at the top of its field, L = 65,535 (reached at    ``run_limit_max``
+the saturation value of the run) and L = 32,768
 Pulses and a tone, stage state carried through every         ``pulses_tone``, ``blank_carry``
 blanking window (MR-2)
 Blanking window covering a whole window                      ``blank_whole_window``

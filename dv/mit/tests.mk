@@ -5,8 +5,8 @@
 MIT_TESTS := smoke regs errors apply_edges apply_busy immediate_stopped immediate_pair \
              immediate_and_apply rate reset status_clear tone_dc_edge two_tones tone_on_off \
              tone_drift pulse_first pulse_window_end pulse_pair pulse_long blank_whole_window \
-             run_limit pulses_tone blank_carry z_bound change_p_s s_change two_p snapshot_reads \
-             gain_limits random_traffic
+             run_limit run_limit_max pulses_tone blank_carry z_bound change_p_s s_change two_p \
+             snapshot_reads gain_limits random_traffic
 
 TESTS += $(foreach test,$(MIT_TESTS),mit:$(test):1:default)
 TESTS += mit:random_traffic:2:default mit:rate:2:default

@@ -380,6 +380,94 @@ task automatic test_run_limit(pa_mit_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// run_limit_max: runs reaching L = 65,535 and L = 32,768 under a steady tone
+// ----------------------------------------------------------------------------
+// The L-th over sample of a run is onset + L - 1, and BLANK_LONG is set five
+// cycles after its strobe, so irq rises exactly then.
+// verilog_format: off
+localparam int RUN_LIMIT_TOP    = 65535;
+localparam int RUN_LIMIT_HALF   = 32768;
+localparam int RUN_EVENT_CYCLES = 5;
+// verilog_format: on
+
+task automatic test_run_limit_max(pa_mit_tb_env env);
+  pa_mit_tb_pattern_source pattern = new(env.rng, NOISE_SIGMA);
+  pa_mit_port_cfg_t cfg = plain_settings();
+  int limits[NUM_PORTS] = '{RUN_LIMIT_TOP, RUN_LIMIT_HALF};
+  longint onset = 2000;
+  longint stop = onset + RUN_LIMIT_TOP + 200;
+  longint last_count = onset + RUN_LIMIT_TOP + 100;
+  longint rise_cycles[NUM_PORTS] = '{-1, -1};
+  bit [31:0] long_mask = 0;
+  bit [31:0] status;
+  bit [31:0] value;
+  begin_test(env, STROBE_SPACING * (stop + 2000));
+  env.source = pattern;
+  pattern.add_tone(0, TONE_30DB, 1.7e6, onset, stop);
+  pattern.add_tone(1, TONE_30DB, -3.1e6, onset, stop);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    pattern.add_pulse(port, stop + 200, 20, 400.0);
+    long_mask |= 32'(1) << irq_bit(IRQ_BLANK_LONG, port);
+  end
+
+  // Fixed threshold far below the tone's envelope and far above the noise
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    set_fixed_blanking(cfg, 150, 8, 8, limits[port]);
+    env.host.stage(port, cfg);
+    env.host.read_port(port, PORT_BLANK_HOLD, value);
+  end
+  for (int port = 0; port < NUM_PORTS; port++) env.host.apply_ok(port, 1);
+  env.host.enable_irq(long_mask);
+  if (env.accepted >= onset) pa_tb_log::error("run limit: settings applied after the onset");
+
+  // Each rise of irq names its port by the new status bits
+  while ((rise_cycles[0] < 0 || rise_cycles[1] < 0) && env.accepted < last_count) begin
+    longint rise;
+    @(posedge env.bus.clk);
+    if (env.bus.irq !== 1'b1) continue;
+    rise = env.bus.cycle;
+    env.host.read_status(status);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      longint reach = onset + limits[port] - 1;
+      if (!status[irq_bit(IRQ_BLANK_LONG, port)] || rise_cycles[port] >= 0) continue;
+      rise_cycles[port] = rise;
+      if (reach >= env.accepted || rise != env.accept_cycle(reach) + RUN_EVENT_CYCLES)
+        pa_tb_log::error($sformatf(
+                         "run limit: BLANK_LONG of port %0d (L = %0d) in cycle %0d at strobe %0d, expected five cycles after strobe %0d",
+                         port,
+                         limits[port],
+                         rise,
+                         env.accepted,
+                         reach
+                         ));
+      else
+        pa_tb_log::info($sformatf(
+                        "run limit: BLANK_LONG of port %0d (L = %0d) in cycle %0d, after strobe %0d",
+                        port,
+                        limits[port],
+                        rise,
+                        reach
+                        ));
+    end
+    env.host.clear_status(status & long_mask);
+  end
+  for (int port = 0; port < NUM_PORTS; port++)
+    if (rise_cycles[port] < 0)
+      pa_tb_log::error($sformatf(
+                       "run limit: no BLANK_LONG on port %0d (L = %0d) by strobe %0d",
+                       port,
+                       limits[port],
+                       last_count
+                       ));
+
+  // Escapes end with the tone, then a pulse is blanked as usual
+  env.wait_count(stop + 400);
+  read_all_snapshots(env);
+  for (int port = 0; port < NUM_PORTS; port++) env.host.read_port(port, PORT_BLANK_HOLD, value);
+  env.drain();
+endtask
+
+// ----------------------------------------------------------------------------
 // pulses_tone: pulses on a locked tone, the state carried through each window
 // ----------------------------------------------------------------------------
 task automatic pulses_on_tone(pa_mit_tb_env env, int pole, int pulse_length, int pulse_gap,
@@ -819,6 +907,7 @@ task automatic run_named_test(pa_mit_tb_env env, string name, output bit found);
     "pulse_long":          test_pulse_long(env);
     "blank_whole_window":  test_blank_whole_window(env);
     "run_limit":           test_run_limit(env);
+    "run_limit_max":       test_run_limit_max(env);
     "pulses_tone":         test_pulses_tone(env);
     "blank_carry":         test_blank_carry(env);
     "z_bound":             test_z_bound(env);
