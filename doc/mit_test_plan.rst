@@ -74,8 +74,9 @@ Test                Stimulus
 smoke               Both ports on noise through every unit with fixed-threshold
                     blanking and two pulses, two windows read
 regs                Reset value of every register, read-back of every staging
-                    register with random legal values, unnamed bits, writes to
-                    read-only registers, a second reset in traffic
+                    register with random legal values and with every field at its
+                    largest legal value, unnamed bits, writes to read-only
+                    registers, a second reset in traffic
 errors              Every refusal of section 10: addresses outside the map,
                     unused words of each page, WINDOW out of range, staging fields
                     out of range, APPLY while BUSY, IMMEDIATE while BUSY

@@ -207,6 +207,33 @@ task automatic read_every_register(pa_mit_tb_env env);
   end
 endtask
 
+// Largest legal word of each staging register, from the register tables
+// rather than the package widths, so that a narrowed width shows in a read
+// verilog_format: off
+localparam int        LARGEST_OFFSETS[7] = '{
+    PORT_ENABLE, PORT_BLANK_CTRL, PORT_BLANK_LEVEL, PORT_BLANK_MEAN, PORT_BLANK_HOLD,
+    PORT_REQUANT_CTRL, PORT_REQUANT_GAIN
+};
+localparam bit [31:0] LARGEST_WORDS[7] = '{
+    32'h0000_0001,   // ENABLE
+    32'h007F_0C03,   // PRE 127, MEAN_SHIFT 12, ADAPTIVE, ENABLE
+    32'h00FF_03FF,   // FACTOR 255, THRESHOLD 1,023
+    32'h0000_03FF,   // MEAN_START 1,023
+    32'hFFFF_0FFF,   // RUN_LIMIT 65,535, HOLD 4,095
+    32'hFF0F_0F02,   // TARGET 255, STEP 15, PERIOD 15, MODE SET
+    32'h0000_03FF    // GAIN 1,023
+};
+localparam int        LARGEST_STAGE_OFFSETS[4] = '{
+    PORT_NOTCH_CTRL, PORT_NOTCH_LOCK, PORT_NOTCH_Z_RE, PORT_NOTCH_Z_IM
+};
+localparam bit [31:0] LARGEST_STAGE_WORDS[4] = '{
+    32'h000F_0713,   // STEP 15, POLE 7, FREEZE, MODE ON
+    32'hFFFF_FFFF,   // LOCK_OFF and LOCK_ON 65,535
+    32'h0001_FFFF,   // z real part 131,071
+    32'h0001_FFFF    // z imaginary part 131,071
+};
+// verilog_format: on
+
 task automatic test_regs(pa_mit_tb_env env);
   pa_mit_port_cfg_t        cfg;
   bit               [31:0] value;
@@ -234,6 +261,24 @@ task automatic test_regs(pa_mit_tb_env env);
     env.wait_cycles(10);
     read_every_register(env);
   end
+
+  // Every staging field at its largest legal value. Signed fields take
+  // their largest positive value, because all ones reads the same from a
+  // field one bit narrower.
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    foreach (LARGEST_OFFSETS[w]) env.host.write_port(port, LARGEST_OFFSETS[w], LARGEST_WORDS[w]);
+    for (int stage = 0; stage < NUM_STAGES; stage++) begin
+      foreach (LARGEST_STAGE_OFFSETS[w])
+      env.host.write_port(port, LARGEST_STAGE_OFFSETS[w], LARGEST_STAGE_WORDS[w], stage);
+    end
+    env.host.write_port(port, PORT_BLANK_LIMIT, 32'hFFFF_FFFF);
+    env.host.write_port(port, PORT_CLIP_LIMIT, 32'hFFFF_FFFF);
+  end
+  env.host.set_window(MAX_WINDOW);
+  read_every_register(env);
+  for (int port = 0; port < NUM_PORTS; port++) env.host.apply_ok(port, 1);
+  env.wait_cycles(10);
+  read_every_register(env);
 
   // Bits that no field names, every bit of the global registers
   env.host.write_ok(REG_WINDOW, 32'hFFFF_FFE0 | 32'(MIN_WINDOW + 2));
