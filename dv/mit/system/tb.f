@@ -8,6 +8,7 @@
 +incdir+dv/mit/tb
 +incdir+dv/trk/tb
 dv/tb/pa_tb_bus_if.sv
+dv/mit/tb/pa_mit_tb_spec_pkg.sv
 dv/mit/tb/pa_mit_tb_if.sv
 dv/mit/tb/pa_mit_tb_pkg.sv
 dv/trk/tb/pa_trk_tb_pkg.sv

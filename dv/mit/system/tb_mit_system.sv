@@ -118,7 +118,7 @@ module tb_mit_system;
     pa_tb_satellite                         satellite;
     pa_tb_tone                              tone;
     longint                                 start;
-    real                                    delay = real'(pa_mit_pkg::DELAY_SAMPLES);
+    real                                    delay = real'(pa_mit_tb_spec_pkg::DELAY_SAMPLES);
 
     // Tracker out of reset, with no strobe until the front end runs
     cycle_limit = longint'(SYSTEM_INTERVALS + 4) * INTERVAL_1MS * STROBE_CYCLES + 200_000;
@@ -146,7 +146,7 @@ module tb_mit_system;
     // Front end set as in the trials, then the channel, then the strobes
     mit_env.source = source;
     mit_env.reset();
-    for (int port = 0; port < pa_mit_pkg::NUM_PORTS; port++)
+    for (int port = 0; port < pa_mit_tb_spec_pkg::NUM_PORTS; port++)
       mit_env.host.configure(port, pa_mit_tb_pkg::trial_settings(
                              plant.adc_gain[port] * plant.noise_sigma, 1'b0), 1'b1);
     host.configure(SYSTEM_CHANNEL, cfg);

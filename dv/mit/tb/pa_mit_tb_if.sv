@@ -5,7 +5,7 @@
 interface pa_mit_tb_if (
     input logic clk
 );
-  import pa_mit_pkg::*;
+  import pa_mit_tb_spec_pkg::*;
 
   logic                    rst_n;
   longint                  cycle;

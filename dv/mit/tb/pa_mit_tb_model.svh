@@ -30,6 +30,7 @@ class pa_mit_tb_blank;
   localparam int RUN_MAX = (1 << RUN_W) - 1;
   localparam int CODE_MAX = (1 << (ADC_W - 1)) - 1;
   localparam int CODE_MIN = -(1 << (ADC_W - 1));
+  localparam int LINE_DEPTH = DELAY_SAMPLES + 1;
 
   // ---- Settings in force at each side ----
   pa_mit_blank_cfg_t                   cfg_in;
@@ -48,8 +49,8 @@ class pa_mit_tb_blank;
   // ---- Delay line and flags ----
   // flags[m] is the effective over flag of the sample that entered m samples
   // before the newest, so flags[DELAY_SAMPLES] belongs to the leaving sample.
-  pa_mit_tb_sample_t                   line         [DELAY_DEPTH];
-  bit                [DELAY_DEPTH-1:0] flags;
+  pa_mit_tb_sample_t                   line         [LINE_DEPTH];
+  bit                [LINE_DEPTH-1:0]  flags;
   int                                  newest;
   int                                  out_gap;
   bit                                  out_blanked;
@@ -197,15 +198,15 @@ class pa_mit_tb_blank;
         figures.full_scale += 1;
       figures.power += FIG_POWER_W'(entering.i * entering.i + entering.q * entering.q);
     end
-    flags = {flags[DELAY_DEPTH-2:0], effective && !before_load};
+    flags = {flags[LINE_DEPTH-2:0], effective && !before_load};
     newest++;
-    line[newest%DELAY_DEPTH] = entering;
-    if (entering.empty) line[newest%DELAY_DEPTH].apply = 0;
+    line[newest%LINE_DEPTH] = entering;
+    if (entering.empty) line[newest%LINE_DEPTH].apply = 0;
     if (before_load) begin
-      line[newest%DELAY_DEPTH]        = '{default: 0};
-      line[newest%DELAY_DEPTH].blank  = 1;
-      line[newest%DELAY_DEPTH].empty  = 1;
-      line[newest%DELAY_DEPTH].window = entering.window;
+      line[newest%LINE_DEPTH]        = '{default: 0};
+      line[newest%LINE_DEPTH].blank  = 1;
+      line[newest%LINE_DEPTH].empty  = 1;
+      line[newest%LINE_DEPTH].window = entering.window;
     end
     if (entering.window) begin
       input_copy.over       = figures.over;
@@ -226,7 +227,7 @@ class pa_mit_tb_blank;
 
   // ---- Output side ----
   function pa_mit_tb_sample_t take_output(pa_mit_port_cfg_t pending);
-    pa_mit_tb_sample_t leaving = line[(newest+1)%DELAY_DEPTH];
+    pa_mit_tb_sample_t leaving = line[(newest+1)%LINE_DEPTH];
     pa_mit_tb_sample_t result = leaving;
     bit leaving_flag = flags[DELAY_SAMPLES];
     if (leaving.empty) begin

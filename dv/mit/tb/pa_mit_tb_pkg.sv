@@ -3,8 +3,7 @@
 // ============================================================================
 
 package pa_mit_tb_pkg;
-  import pa_pkg::ADDR_W;
-  import pa_mit_pkg::*;
+  import pa_mit_tb_spec_pkg::*;
 
   // ---- Constants ----
   localparam real ADC_RATE = 81.84e6;

@@ -5,6 +5,7 @@
 +incdir+dv/tb
 +incdir+dv/mit/tb
 dv/tb/pa_tb_bus_if.sv
+dv/mit/tb/pa_mit_tb_spec_pkg.sv
 dv/mit/tb/pa_mit_tb_if.sv
 dv/mit/tb/pa_mit_tb_pkg.sv
 dv/mit/tb/tb_mit.sv

@@ -3,8 +3,7 @@
 // ============================================================================
 
 module tb_mit;
-  import pa_pkg::ADDR_W;
-  import pa_mit_pkg::*;
+  import pa_mit_tb_spec_pkg::*;
   import pa_mit_tb_pkg::*;
 
   // ---- Clock ----
