@@ -64,6 +64,19 @@ Item Subject                                    Status and reason
                                                 filter's own partial state, so it is not independent of the
                                                 design. The model's comparison of every cell covers the
                                                 outcome.
+7    Constants shared with the design           The top-level testbench and its model import the design
+                                                package for the saturation limits of the accumulator, the
+                                                dump and the cells, the start of the resampler, the range
+                                                limits of the job fields, the register addresses and the
+                                                error codes, so a change of one of these in the package is
+                                                followed by the model. Field positions are the
+                                                testbench's own. Faults on copies of the RTL: CELL_MAX
+                                                halved passed every top-level test and failed the FFT
+                                                unit tests; OUT_SHIFT_MAX lowered by one and IRQ_STATUS
+                                                moved to 0x20 passed every top-level test and failed
+                                                only the register unit test; the RANGE error code changed
+                                                from 2 to 9 passed all 158 tests of the block. The other
+                                                shared limits and codes have not been tried.
 ==== ========================================== ============================================================
 
 2 Pasilla-TRK open items
@@ -178,6 +191,16 @@ Item Subject                                    Status and reason
                                                 at epoch boundaries found by trial, and its reset at a
                                                 random cycle 200 to 1,040 cycles after a block's last
                                                 strobe often meets no fetch request.
+14   Constants shared with the design           The testbench writes out its own field positions, limits
+                                                and saturation, but imports from the design package the
+                                                output clamp, the strobe spacing, the error and interrupt
+                                                codes, the record word indices and the register
+                                                addresses. On copies of the RTL, a halved output clamp and
+                                                a strobe spacing of 4 both failed top-level tests. A
+                                                spacing of 6 has not been tried. The harness and its
+                                                strobe rule would follow it, so the rate test's strobes
+                                                five cycles apart would be ignored by the design and the
+                                                model alike.
 ==== ========================================== ============================================================
 
 3 Pasilla-MIT open items
@@ -255,4 +278,19 @@ Item Subject                                    Status and reason
                                                 load and of an enable from the blanker's own signal, so
                                                 its check rests on that decision being right. The model's
                                                 comparison of every output covers the decision.
+11   Widths that no test reaches                The testbench and its model take their widths from the
+                                                specification. Each width of the design package was
+                                                narrowed by one bit on a copy of the RTL and run against
+                                                the top-level tests, and six of these faults pass them.
+                                                SAMPLE_COUNT shows its top bit only after 2^31 samples
+                                                and SEQUENCE only after 16,384 windows (about 10 minutes
+                                                of simulation at the smallest window), and no test runs
+                                                that long. The input and output power figures cannot
+                                                reach bit 47 in a window of at most 2^24 samples, so no
+                                                register can show that narrowing. The notch stage's
+                                                state F, its level L and its removed power REMOVED reach
+                                                their top bits only at inputs beyond what a 10-bit ADC
+                                                gives through the stages before, by the bounds of
+                                                sections 4.2, 4.3 and 4.9 of the specification, which no
+                                                proof or test backs.
 ==== ========================================== ============================================================
