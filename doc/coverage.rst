@@ -382,7 +382,7 @@ for the mitigation front end's 3 builds and 50 runs.
 =====================
 
 The mitigation front end has no entry in the list of coverage runs, so its
-figures are measured on its runs: 30 of its 31 top-level runs, the 8 runs of
+figures are measured on its runs: 35 of its 36 top-level runs, the 8 runs of
 the blanker's and the 12 of the notch stage's unit testbenches. The system test,
 whose model holds pa_mit and pa_trk, is left out through ``COVERAGE_SKIP``
 with its reason in ``dv/mit/system/tests.mk``, and ``mit:s_change:3``, a

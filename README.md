@@ -247,7 +247,7 @@ without interference, with its spread over 200 bootstrap draws.
 | Unit tests of the blanker and the notch stage against the model's unit classes | 8 and 12 runs pass | all | `make test` |
 | System test: pa_trk fed pa_mit's outputs under a tone, its records against its own model fed pa_mit's model output | passes | pass | `make test` |
 | Line and branch coverage of `rtl/mit/`, by lcov | 99.1% of 1,353 lines and 97.6% of 1,786 branches with no exclusions, all 110 cover points hit, the system test left out (Pasilla code coverage, section 9) | 90%, 90% | `make coverage` |
-| Mutants of `dv/mit/mutants/mutants.tsv` | 29 killed, 1 proved equivalent, of 30 | at most 2 waived | `make mutants` |
+| Mutants of `dv/mit/mutants/mutants.tsv` | 30 killed, 1 proved equivalent, of 31 (30 drawn and one kept from outside the draw) | at most 2 waived | `make mutants` |
 
 The block has not been laid out and has no gate-level run or proofs of its
 own (known issues 7 and 9 of the block).
