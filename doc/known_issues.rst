@@ -172,8 +172,8 @@ Item Subject                                    Status and reason
                                                 checks included (Pasilla tools, section 6). The target
                                                 trials of those runs had their assertions off. With them
                                                 on, a clean-clone run on eight cores passed in 21 minutes
-                                                with 9,802 s of CPU. Held to two cores it is estimated at
-                                                62 to 72 minutes and has not been measured.
+                                                with 9,802 s of CPU, and held to two cores in 46 minutes
+                                                with 5,557 s.
                                                 The run of release 1.0 held to two cores was not run to
                                                 the end.
 12   Coverage runs left out                     The tracker's tests long_interval and acc_saturation
